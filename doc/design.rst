@@ -1,0 +1,265 @@
+zvj design notes
+================
+
+The processor is one pipeline in one clock domain. Each event arrives as one
+eta column of ``N_PHI`` towers per cycle, and every unit between the lanes and
+the global trigger output advances one column slot per cycle. Nothing on that
+path stalls or waits on data, so the frame leaves a constant number of cycles
+after the trailer. Backpressure exists only behind the object ring, on the
+DAQ side.
+
+.. code-block:: text
+
+   lanes --> link_rx --> calib --+--> jet -------+--> sort --> frame_tx --> GT frame
+              |   |              |    | sum9     |              ^    |
+              |   |              |    v          |              |    v
+              |   |              +--> eg_tau ----+              |  readout --> AXI4-Stream
+              |   |              +--> sums ---------------------+
+              |   +-- event-info queue -----------------------> frame_tx
+              +------ threshold snapshot bank (by event tag) --> every unit
+   APB --> regs --> link_rx (enable, lane enable, thresholds), calib (gains, masks)
+
+Terms
+-----
+
+* A lane is one phi index. It carries the 64 towers of that phi in eta order.
+* A column is the towers of one eta index. A ring is the same set of towers,
+  named for its eta. Gains and the pile-up estimate are per ring.
+* A slot is one cycle of a frame: slot 0 the header, slots 1 to 64 columns 0
+  to 63, slot 65 the trailer.
+* ``T`` is the cycle in which the trailer words are at the lane inputs.
+
+The column stream
+-----------------
+
+Between link_rx, calib, jet, eg_tau and sums runs one stream of beats
+(``col_info_t`` with an array of towers). A beat carries valid, first and
+last column flags, the eta index, and the event tag. In slots without a
+column (header, trailer, idle) a beat with valid low is sent, so the line
+buffers keep shifting and flush an event while the next begins. Data fields
+of an invalid beat are don't-care.
+
+The event tag is the event number modulo ``EV_DEPTH``. ``EV_DEPTH`` is the
+number of events that can be alive at once, from header to last frame beat,
+rounded up to a power of two: 2 at 64 x 72 and 4 at 16 x 24, where frames
+are 18 cycles long and four overlap. The event-info queue and the threshold
+snapshot bank have ``EV_DEPTH`` entries, and the tag indexes them.
+
+link_rx takes one snapshot of every threshold when a frame opens, into the
+bank entry of the new event's tag. Every compare selects the entry by the tag
+of the item it judges. An event is therefore judged with one set of
+thresholds even though its last centres are decided while the next event has
+started.
+
+Per-event information (BX ID, event number, lane masks, flags, tag) does not
+ride the stream. link_rx pushes it into the event-info queue once the
+trailer is checked, by cycle ``T+4``. Only frame_tx pops it, when it sends
+the header beat, and it passes those fields to readout inside the frame.
+
+Unit boundaries and latency
+---------------------------
+
+Latencies are in the package (``zvj_pkg``). A column at the lane inputs in
+cycle ``t`` leaves link_rx in cycle ``t+4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - cycle (last column, or event)
+     - allocation
+   * - column leaves link_rx
+     - T+3
+     - ``RX_LAT`` 4, input registers and header decision
+   * - column leaves calib
+     - T+6
+     - ``CAL_LAT`` 3
+   * - rho of the column
+     - T+12
+     - ``RHO_LAT`` 6 behind its column
+   * - event SAT flag
+     - T+8
+     - ``SAT_LAT`` 2 behind the last column
+   * - centre decided in jet
+     - T+18
+     - ``WIN_LAT`` 12 after the centre column leaves calib (four columns of
+       window and eight cycles)
+   * - centre decided in eg_tau
+     - T+19
+     - ``CLU_LAT`` 13, one cycle more for tau isolation from the jet sums
+   * - lists held in sort
+     - T+37
+     - ``SORT_HOLD``, 19 cycles after the last jet centre, 18 after the last
+       cluster centre
+   * - Ex and Ey ready, MET captured
+     - T+12, T+28
+     - CORDIC 16
+   * - MHT components, MHT captured
+     - T+24, T+40
+     - same CORDIC
+   * - header and list beats
+     - T+38 to T+41
+     -
+   * - sums beat
+     - T+42
+     - 6 cycles of margin to 48
+
+The candidates of centre ``c`` leave jet in the cycle after its window is
+complete plus the pipeline, that is ``WIN_LAT`` cycles after column ``c``
+left calib. The raw 9 x 9 sums and saturated-tower counts leave jet in the
+same cycle as the candidates of their column.
+
+Calibration
+-----------
+
+calib applies, in this order, the tower mask, the ring gain and saturation.
+For a raw value ``r`` (EM or hadronic) and the ring's gain ``g`` (12 bits,
+10 fractional):
+
+* ``cal = 511`` when ``r = 511``,
+* otherwise ``cal = min(511, (r * g + 512) >> 10)``.
+
+A tower is saturated when its calibrated EM or hadronic value is 511. Its ET
+is ``cal_em + cal_had`` (10 bits, at most 1022). A masked tower and a tower of
+a zeroed lane are dead: EM, hadronic, ET, fine-grain and quality bits and the
+saturation flag are zero. The saturation flag of a tower counts for every
+object built from it, so a tower with a saturated hadronic value also
+saturates an e/gamma cluster that contains it. The event's SAT flag is the OR of the saturation flags of all
+its towers.
+
+Pile-up estimate
+----------------
+
+For each column, over the towers that are not dead and whose ET is below
+``PU_THRESHOLD``, let ``n`` be their count and ``S`` the sum of their ET.
+With the constant table ``RECIP[n] = floor(2^18 / n + 1/2)`` for
+``n = 1 .. N_PHI`` and ``RECIP[0] = 0``:
+
+``rho = (S * RECIP[n] + 2^13) >> 14``
+
+rho is in units of 1/16 of the ET step (4 fractional bits, 14 bits wide).
+
+Tie order
+---------
+
+Positions are ordered by absolute index: ``(e1, p1)`` comes before
+``(e2, p2)`` when ``e1 < e2``, or ``e1 = e2`` and ``p1 < p2``. It is a total
+order, also across the phi 71/0 seam: a neighbour at phi 71 of a centre at
+phi 1 comes after the centre even though it lies at offset -2.
+
+A local maximum over a window must be strictly greater than every neighbour
+that comes before it and greater than or equal to every neighbour that comes
+after it. On a plateau the seed is therefore at the plateau's first
+position, and no two seeds can see each other.
+
+Sorted lists order by ET, larger first, then by the same position order.
+Keys are unique, and a list is exactly the top ``k``.
+
+Windows only include positions inside the grid and in the same event. Phi
+wraps.
+
+Jets
+----
+
+For centre ``(e, p)``:
+
+* ``sum9`` is the sum of tower ET over the 9 x 9 window, and ``nsat9`` the
+  number of saturated towers in it.
+* The centre is a seed when its ET is at least ``JET_SEED`` and it is a local
+  maximum of tower ET over the 9 x 9 window.
+* ``P`` is the sum of rho over the window's columns (``e-4 .. e+4`` inside
+  the grid), and ``sub = (9 * P + 8) >> 4``.
+* ``et = max(0, sum9 - sub)``.
+* The seed is a jet when ``nsat9 > 0`` or ``et > 0``. Its ET field is 0xFFFF
+  with the saturated bit when ``nsat9 > 0``, and ``min(et, 0xFFFF)``
+  otherwise.
+
+No two jets lie within four towers of each other in both eta and phi. Seeds
+of one column are at least five apart in phi, so there are at most 14 at full
+size (``N_PHI / 5`` in general). They
+travel on 15 candidate lanes, lane ``p / 5`` for phi ``p`` (the last lane has
+phi 70 and 71), so no lane ever holds two.
+
+e/gamma and tau
+---------------
+
+e/gamma, centre ``(e, p)``:
+
+* seed: calibrated EM at least ``EG_SEED`` and a local maximum of EM over
+  3 x 3.
+* cluster ET: 0x3FF when a tower of the 3 x 3 is saturated, otherwise
+  ``min(sum of 3 x 3 EM, 0x3FF)``. A cluster of ET 0 is dropped.
+* isolation ``I``: the 7 x 7 tower ET sum minus the 3 x 3 tower ET sum. It is
+  0xFFFF when a saturated tower lies in the 7 x 7 window outside the 3 x 3
+  core, otherwise ``min(I, 0xFFFF)``. A saturated core does not make its own
+  isolation saturate.
+* isolated: ``I <= EG_ISO_LUT[r][b]`` with ``r = e * 8 / N_ETA`` and
+  ``b = min(cluster ET >> 4, 15)``.
+* fine-grain bit: the seed tower's EM fine-grain bit.
+
+tau, centre ``(e, p)``:
+
+* seed: tower ET at least ``TAU_SEED`` and a local maximum of tower ET over
+  3 x 3.
+* cluster ET: 0x3FF when a tower of the 3 x 3 is saturated, otherwise
+  ``min(sum of 3 x 3 tower ET, 0x3FF)``. A cluster of ET 0 is dropped.
+* isolation: ``sum9`` minus the 3 x 3 tower ET sum, 0xFFFF when
+  ``nsat9`` exceeds the 3 x 3 saturated count, otherwise clamped at 0xFFFF.
+  ``sum9`` and ``nsat9`` come from jet.
+* isolated: as e/gamma with TAU_ISO_LUT.
+* fine-grain bit: the seed tower's hadronic fine-grain bit.
+
+Seeds of one kind in one column are at least two apart in phi, so they travel
+on ``N_PHI / 2`` lanes, lane ``p / 2``.
+
+Energy sums
+-----------
+
+Sums stay numeric. Saturated towers and jets enter with their clamped values,
+and the SAT flag marks the event.
+
+* ``E[p]`` is the sum of tower ET over the towers of lane ``p`` with ET at
+  least ``MET_THRESHOLD``. Total ET is the sum of ``E[p]``.
+* ``J[p]`` is the sum of the ET fields of the jets at phi ``p`` with ET at
+  least ``HT_THRESHOLD``, over every jet of the event, not only the twelve
+  sent. HT is the sum of ``J[p]``.
+* Constants, for phi centres ``phi_p = (p + 1/2) * 2 pi / N_PHI``:
+  ``C[p] = round(32768 cos phi_p)`` and ``S[p] = round(32768 sin phi_p)``,
+  rounding half away from zero.
+* ``X = -(sum of E[p] C[p])`` and ``Y = -(sum of E[p] S[p])``, exact
+  integers in units of 2^-16 GeV. For MHT the same with ``J[p]``.
+* CORDIC input: ``x0 = X >>> 8``, ``y0 = Y >>> 8`` (arithmetic shifts, units
+  of 2^-8 GeV).
+
+The vectoring CORDIC, on signed integers with arithmetic shifts:
+
+1. If ``x0 < 0``: ``x = -x0``, ``y = -y0``, ``z = 32768``. Otherwise
+   ``x = x0``, ``y = y0``, ``z = 0``.
+2. For ``i = 0 .. 12``: if ``y >= 0`` then ``x, y, z = x + (y >>> i),
+   y - (x >>> i), z + A[i]``, else ``x, y, z = x - (y >>> i),
+   y + (x >>> i), z - A[i]``, with
+   ``A[i] = round(65536 atan(2^-i) / (2 pi))``.
+3. Magnitude: ``min((x * 19898 + 2^19) >> 20, 2^25 - 1)`` in 0.125 GeV.
+   19898 is ``round(32768 / K)`` for the gain ``K`` of 13 iterations.
+4. Angle: ``((z + 8) >>> 4) mod 4096``, counterclockwise from the x axis.
+   A zero vector gives magnitude 0 and the angle that the iterations
+   produce, with every step taken in the ``y >= 0`` direction.
+
+The magnitude target is ``|MET - MET_double| <= 0.25 GeV + 0.2 %`` of the
+double-precision magnitude of the same calibrated, clamped towers with exact
+cosines. The CORDIC alone stays well inside it. The rounding of the 16-bit
+constants does not: three lanes 120 degrees apart (phi ``p``, ``p+24``,
+``p+48``), every tower at ET 1022, give an exact MET of zero but a computed
+MET of 1.0 GeV, because the rounded constants of the three lanes do not sum
+to zero. Only such symmetric patterns at high ET reach the limit.
+
+Readout
+-------
+
+The object ring holds 128 frames. 500 crossings of trigger latency are 84
+events of this node, which leaves 44 of margin. Each slot's BX ID, a valid
+bit, an accepted bit and a write time sit in flops, so an L1A is matched
+against every slot in one cycle. A slot becomes invalid 8,448 cycles after
+its write, so after a pause in the frames no event of an earlier orbit can
+match. The eight oldest slots are refused, so a copy never reads a slot
+while it is rewritten. Ring writes take priority over every read.

@@ -1,0 +1,644 @@
+zvj interface specification
+===========================
+
+zvj is one node of a time-multiplexed level-1 calorimeter trigger. It takes
+one event at a time as 72 lane frames, one lane per phi index, finds jets,
+e/gamma and tau clusters and energy sums, sends one 256-bit five-beat frame
+per event to the global trigger at a constant latency, and keeps the frames
+for readout on a level-1 accept (L1A). Everything runs on one clock,
+``i_clk`` (440 MHz in the reference flow), with one synchronous active-low
+reset, ``i_rst_n``.
+
+This document defines what is seen at the ports and registers. The
+arithmetic of the algorithms is defined in the design notes (design notes,
+sections "Calibration", "Pile-up estimate", "Jets", "e/gamma and tau",
+"Energy sums" and "Tie order"), and those definitions are part of this
+specification.
+
+The grid has ``N_ETA`` eta indices (64) and ``N_PHI`` phi indices (72). A
+reduced build (16 x 24) is made with the macros ``ZVJ_N_ETA`` and
+``ZVJ_N_PHI``. Every rule below holds for both sizes, with 72 and 64 read as
+``N_PHI`` and ``N_ETA``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - core clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_lane_valid``
+     - in
+     - N_PHI
+     - word valid, one bit per lane
+   * - ``i_lane_data``
+     - in
+     - N_PHI x 24
+     - lane words, lane ``l`` at bits ``[24l+23:24l]``
+   * - ``i_l1a_valid``
+     - in
+     - 1
+     - level-1 accept strobe, at most one per 11 cycles
+   * - ``i_l1a_bx``
+     - in
+     - 12
+     - BX ID of the accepted crossing
+   * - ``o_gt_valid``
+     - out
+     - 1
+     - frame beat valid
+   * - ``o_gt_first``
+     - out
+     - 1
+     - first beat (header) of a frame
+   * - ``o_gt_last``
+     - out
+     - 1
+     - last beat (sums) of a frame
+   * - ``o_gt_data``
+     - out
+     - 256
+     - frame beat
+   * - ``o_daq_tvalid``
+     - out
+     - 1
+     - AXI4-Stream TVALID
+   * - ``i_daq_tready``
+     - in
+     - 1
+     - AXI4-Stream TREADY
+   * - ``o_daq_tdata``
+     - out
+     - 64
+     - AXI4-Stream TDATA
+   * - ``o_daq_tlast``
+     - out
+     - 1
+     - AXI4-Stream TLAST, last word of a record
+   * - ``o_busy``
+     - out
+     - 1
+     - asks upstream to stop sending L1As
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address, word aligned
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4, ignored
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1
+     - APB4
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4
+
+Cycles are counted as clock periods. A value presented on an input in cycle
+``n`` is sampled by the rising edge that ends cycle ``n``. An output said to
+be high in cycle ``n`` is high between the edge that starts cycle ``n`` and
+the edge that ends it.
+
+Lane frames
+-----------
+
+Each lane carries one phi index. For every event a lane sends 66 words on
+consecutive cycles, with ``i_lane_valid`` high:
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - word
+   * - 0
+     - header
+   * - 1 to 64
+     - tower words of eta 0 to 63
+   * - 65
+     - trailer
+
+Header word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 23:16
+     - marker, 0xBC
+   * - 15:12
+     - reserved, ignored
+   * - 11:0
+     - BX ID
+
+Tower word (ET fields in 0.5 GeV steps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 8:0
+     - EM ET
+   * - 17:9
+     - hadronic ET
+   * - 18
+     - EM fine-grain bit
+   * - 19
+     - hadronic fine-grain bit
+   * - 21:20
+     - quality, carried and not used
+   * - 23:22
+     - reserved, ignored
+
+Trailer word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 23:16
+     - marker, 0x7C
+   * - 15:0
+     - CRC-16
+
+The CRC is CRC-16/CCITT (polynomial 0x1021, initial value 0xFFFF, no
+reflection, no final inversion) over the header word and the 64 tower words,
+all 24 bits of each, most significant bit first.
+
+Lane words between frames are ignored unless they open a frame. The lane
+enable register removes a lane from every decision below.
+
+Frame sequencing
+~~~~~~~~~~~~~~~~
+
+A frame opens in a cycle in which no frame is open, ``CTRL.ENABLE`` is set,
+and more than half of the enabled lanes show a valid header word
+(``i_lane_valid`` high and marker 0xBC). With no lane enabled no frame
+opens. That cycle is slot 0. From then on a slot counter defines the frame:
+slots 1 to 64 carry eta 0 to 63 and slot 65 is the trailer, whatever the
+lanes do. A frame is open from slot 0 to slot 65, so the next frame can open
+in the cycle after slot 65. Idle cycles between frames are allowed. Frames
+are numbered from 0 after reset (the event number, 24 bits, wrapping).
+
+The reference BX ID is the bitwise majority of the BX IDs of the enabled
+lanes that showed a valid header: bit ``b`` is 1 when more than half of those
+lanes have bit ``b`` set, and 0 on a tie.
+
+Lane checks
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition, enabled lane
+     - towers
+     - header mask
+     - trailer mask
+     - counter
+   * - no valid header in slot 0, wrong marker, or BX ID not the reference
+     - zero for the whole event
+     - set
+     - no
+     - header error
+   * - valid low in a tower slot, lane live at slot 0
+     - zero from that slot to the end of the event
+     - set
+     - no
+     - header error
+   * - valid low in slot 65, wrong trailer marker, or CRC mismatch, lane live
+       in slots 0 to 64
+     - used
+     - no
+     - set
+     - trailer error
+
+A disabled lane's towers are zero, and it is never flagged or counted. Each
+lane is counted at most once per event in each counter. A zeroed tower has
+zero EM and hadronic ET, zero fine-grain bits, and is dead (design notes,
+"Calibration").
+
+The event flags are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - set when
+   * - BX_SPLIT
+     - no more than half of the enabled lanes show a valid header whose BX ID
+       equals the reference
+   * - LOST_VALID
+     - some lane lost valid in a tower slot
+   * - TRAILER
+     - some lane has its trailer mask bit set
+   * - LINK_ERROR
+     - BX_SPLIT, LOST_VALID or TRAILER
+   * - SAT
+     - some tower of the event is saturated after calibration
+
+A lane's trailer is checked while its towers are already in use, because
+holding an event until its CRC is known would cost 65 cycles against a
+latency limit of 48. The towers of a lane with a trailer error are therefore
+used, and LINK_ERROR tells the global trigger to veto the event. A lane that
+fails at the header costs a header error and nothing else, so one dead or
+slipped fibre never vetoes events.
+
+Global trigger frame
+--------------------
+
+Each event leaves as five 256-bit beats on consecutive cycles, with
+``o_gt_valid`` high on all five, ``o_gt_first`` on beat 0 and ``o_gt_last``
+on beat 4. There is no backpressure. If the trailer slot of an event is in
+cycle ``T``, beat 0 is in cycle ``T+38`` and beat 4 in cycle ``T+42`` for
+every event. The latency of 42 cycles is the same for every frame content and
+error condition. Unused bits are zero.
+
+Beat 0, header:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 11:0
+     - reference BX ID
+   * - 39:16
+     - event number
+   * - 40
+     - LINK_ERROR
+   * - 41
+     - SAT
+   * - 42
+     - BX_SPLIT
+   * - 43
+     - LOST_VALID
+   * - 44
+     - TRAILER
+   * - 119:48
+     - header mask, lane ``l`` at bit ``48+l``
+   * - 191:120
+     - trailer mask, lane ``l`` at bit ``120+l``
+
+Beats 1 to 3 carry the object lists as one 768-bit field ``L``, beat ``b``
+holding ``L[256b-1:256(b-1)]``. Lists are sorted, best first (design notes,
+"Tie order"). Unfilled entries are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits of L
+     - content
+   * - 30k+29 : 30k, k = 0..11
+     - jet ``k``
+   * - 360+25k+24 : 360+25k, k = 0..7
+     - e/gamma cluster ``k``
+   * - 560+25k+24 : 560+25k, k = 0..7
+     - tau cluster ``k``
+
+Jet, 30 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 15:0
+     - ET, 0.5 GeV, 0xFFFF when saturated
+   * - 21:16
+     - eta index
+   * - 28:22
+     - phi index
+   * - 29
+     - saturated
+
+Cluster (e/gamma and tau), 25 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 9:0
+     - ET, 0.5 GeV, 0x3FF when saturated or above
+   * - 15:10
+     - eta index
+   * - 22:16
+     - phi index
+   * - 23
+     - isolated
+   * - 24
+     - fine-grain bit of the seed tower (EM for e/gamma, hadronic for tau)
+
+Beat 4, sums:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 23:0
+     - total ET, 0.5 GeV
+   * - 47:24
+     - HT, 0.5 GeV
+   * - 72:48
+     - MET magnitude, 0.125 GeV
+   * - 84:73
+     - MET angle, 4096 per turn
+   * - 109:85
+     - MHT magnitude, 0.125 GeV
+   * - 121:110
+     - MHT angle, 4096 per turn
+
+Readout
+-------
+
+Every frame sent is also written into an object ring of 128 events. Each
+slot keeps the frame and its BX ID. A slot's BX ID is valid from the write
+until the slot is rewritten or 8,448 cycles (768 crossings) have passed,
+whichever comes first, and never valid for an event with BX_SPLIT. The age
+limit keeps an L1A from matching an event of an earlier orbit after a pause
+in the frames.
+
+An L1A is matched against every valid slot at once. The outcome is exactly
+one of:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - no valid slot holds the BX ID
+     - L1A_UNMATCHED counted
+   * - the matching slot is one of the eight oldest written
+     - L1A_TOO_OLD counted
+   * - the matching slot was accepted before
+     - L1A_DUPLICATE counted
+   * - derandomizer has no free entry
+     - L1A_OVERFLOW counted, STICKY.DERAND_OVERFLOW set
+   * - otherwise
+     - L1A_MATCHED counted, event copied to the derandomizer
+
+Every L1A outside reset counts in L1A_RECEIVED. The derandomizer holds 12
+events. ``o_busy`` is high while the number of free entries is at or below
+``BUSY_THRESHOLD``.
+
+The rules where events meet in the ring and the derandomizer are:
+
+* A frame is in the ring for an L1A from the cycle after its last beat
+  leaves ``o_gt`` (beat 4, cycle ``t4``) until cycle ``t4 + 8448``. The
+  event previously held in the slot is gone once the new frame's first beat
+  has left.
+* When a frame is written, every older slot with the same BX ID becomes
+  invalid, also when the new frame has BX_SPLIT. At most one slot can match.
+* The eight oldest slots are the slot being written or next to be written
+  and the seven after it. Before the ring has filled once they are empty, so
+  an L1A for them is unmatched.
+* An event refused for overflow is not marked accepted, so a later L1A for
+  it can still be matched.
+* A derandomizer entry is taken two cycles after its L1A, when the match
+  completes, and is free again from the cycle in which the record's last word
+  is accepted. An L1A in that cycle can use it. ``o_busy`` is registered and
+  follows the free count one cycle later, so it rises three cycles after the
+  L1A that takes the entry. Upstream must allow for this in its reaction
+  time.
+* Records leave in L1A order. Inside a record ``o_daq_tvalid`` stays high
+  until the last word is accepted.
+* The L1A count in word 0 is the low 12 bits of the number of L1As received
+  since reset, counting this one. It does not follow CNT_CLEAR and does not
+  saturate.
+
+Records leave in L1A order on the AXI4-Stream port, 21 words each, with
+``o_daq_tlast`` on word 20. ``o_daq_tdata`` and ``o_daq_tlast`` hold while
+``o_daq_tvalid`` is high and ``i_daq_tready`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0
+     - ``[23:0]`` event number, ``[35:24]`` BX ID, ``[47:36]`` L1A_RECEIVED
+       after this L1A (low 12 bits), ``[55:48]`` header beat bits 47:40,
+       ``[63:56]`` 0x5A
+   * - 1 + 4b + w, b = 0..4, w = 0..3
+     - frame beat ``b``, bits ``[64w+63:64w]``
+
+Registers
+---------
+
+APB4, 32-bit data, 12-bit byte address. A transfer completes with no wait
+state. While ``i_rst_n`` is low, ``o_pready`` is low and no transfer
+completes. Unmapped addresses, and writes to read-only registers, complete
+with ``o_pslverr`` high, read data zero and no effect. Writes honour
+``i_pstrb``. Lanes at or above ``N_PHI`` and eta indices at or above
+``N_ETA`` are unmapped in the tables, and their bits in LANE_ENABLE and
+TOWER_MASK read zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x5A564A01
+     - block identifier
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x00000001
+     - ``[0]`` ENABLE, ``[1]`` CNT_CLEAR (reads 0; writing 1 clears every
+       counter)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - ``[0]`` FRAME_OPEN, ``[1]`` BUSY
+   * - 0x00C
+     - STICKY
+     - W1C
+     - 0
+     - ``[0]`` LINK_ERROR, ``[1]`` BX_SPLIT, ``[2]`` DERAND_OVERFLOW
+   * - 0x010
+     - JET_SEED
+     - RW
+     - 10
+     - ``[9:0]``
+   * - 0x014
+     - EG_SEED
+     - RW
+     - 4
+     - ``[8:0]``
+   * - 0x018
+     - TAU_SEED
+     - RW
+     - 8
+     - ``[9:0]``
+   * - 0x01C
+     - PU_THRESHOLD
+     - RW
+     - 8
+     - ``[9:0]``
+   * - 0x020
+     - MET_THRESHOLD
+     - RW
+     - 1
+     - ``[9:0]``
+   * - 0x024
+     - HT_THRESHOLD
+     - RW
+     - 40
+     - ``[15:0]``
+   * - 0x028
+     - BUSY_THRESHOLD
+     - RW
+     - 3
+     - ``[3:0]``
+   * - 0x02C
+     - EVENT_COUNT
+     - RO
+     - 0
+     - frames opened, 32 bits, wrapping
+   * - 0x030, 0x034, 0x038
+     - LANE_ENABLE0..2
+     - RW
+     - all ones
+     - lanes 31:0, 63:32, 71:64
+   * - 0x040
+     - L1A_RECEIVED
+     - RO
+     - 0
+     - 32 bits, saturating
+   * - 0x044
+     - L1A_MATCHED
+     - RO
+     - 0
+     - 32 bits, saturating
+   * - 0x048
+     - L1A_UNMATCHED
+     - RO
+     - 0
+     - 32 bits, saturating
+   * - 0x04C
+     - L1A_DUPLICATE
+     - RO
+     - 0
+     - 32 bits, saturating
+   * - 0x050
+     - L1A_TOO_OLD
+     - RO
+     - 0
+     - 32 bits, saturating
+   * - 0x054
+     - L1A_OVERFLOW
+     - RO
+     - 0
+     - 32 bits, saturating
+   * - 0x058
+     - RECORDS_SENT
+     - RO
+     - 0
+     - 32 bits, saturating
+   * - 0x05C
+     - BUSY_CYCLES
+     - RO
+     - 0
+     - 32 bits, saturating
+   * - 0x100 + 4e
+     - GAIN[e], e < N_ETA
+     - RW
+     - 0x04000400
+     - ``[11:0]`` EM gain, ``[27:16]`` hadronic gain, 10 fractional bits
+   * - 0x400 + 8l + 4h
+     - TOWER_MASK[l], l < N_PHI, h = 0, 1
+     - RW
+     - 0
+     - bit ``i`` masks eta ``32h+i`` of lane ``l``
+   * - 0x800 + 4l
+     - HDR_ERR_COUNT[l], l < N_PHI
+     - RO
+     - 0
+     - ``[15:0]`` saturating
+   * - 0xA00 + 4l
+     - TRL_ERR_COUNT[l], l < N_PHI
+     - RO
+     - 0
+     - ``[15:0]`` saturating
+   * - 0xC00 + 4(16r + b)
+     - EG_ISO_LUT[r][b], r = 0..7, b = 0..15
+     - RW
+     - 0xFFFF
+     - ``[15:0]`` isolation limit for eta bin ``r``, ET bin ``b``
+   * - 0xE00 + 4(16r + b)
+     - TAU_ISO_LUT[r][b]
+     - RW
+     - 0xFFFF
+     - as EG_ISO_LUT
+
+Counters and registers that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A counter that is cleared and incremented in the same cycle reads zero.
+* A per-lane counter counts one event's header error and trailer error
+  in the cycles link_rx decides them; a read in the same cycle returns the
+  value before the increment.
+* STICKY bits are set by hardware and cleared by writing 1. A set and a
+  clear in the same cycle leave the bit set.
+* Thresholds, LANE_ENABLE and CTRL.ENABLE apply per event. An event uses
+  the register values sampled by the same rising edge that samples its header
+  words. A write completing at that edge or later applies to the next event.
+* A GAIN or TOWER_MASK entry written during an event applies from the next
+  column that is read after the write completes. Tests that compare with the
+  reference model change tables only while ENABLE is clear and no frame is
+  open.
+* A read returns the values held in the cycle of its setup phase, so a
+  hardware update or a table write in the setup or access cycle is not seen
+  by that read.
+* ``i_paddr[1:0]`` are ignored. A write with every strobe low to a
+  read-write register completes and changes nothing.
+* CTRL.ENABLE and CTRL.CNT_CLEAR share byte 0, so a counter clear also
+  writes ENABLE.
+
+Reset
+-----
+
+There is one clock domain and one reset. While ``i_rst_n`` is low: no frame
+opens, frames in flight are dropped, ``o_gt_valid`` and ``o_daq_tvalid`` are
+low, L1As are ignored and not counted, ``o_busy`` is low, APB transfers do
+not complete, and every register, counter, queue, ring slot and
+derandomizer entry returns to its reset state. In the first cycle after
+``i_rst_n`` returns high a header at the lane inputs opens a frame normally
+and an APB access phase completes. Event numbers restart at 0. Datapath flops
+are not reset. Every valid bit and event tag is, so no stale value reaches an
+output.
