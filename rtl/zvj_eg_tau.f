@@ -1,0 +1,4 @@
+rtl/zvj_pkg.sv
+rtl/zvj_eg_tau_strip.sv
+rtl/zvj_eg_tau_window.sv
+rtl/zvj_eg_tau.sv
