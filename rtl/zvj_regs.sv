@@ -1,0 +1,596 @@
+// APB4 register block with configuration tables, status and counters.
+
+module zvj_regs
+  import zvj_pkg::*;
+#(
+    parameter int N_ETA = zvj_pkg::N_ETA,
+    parameter int N_PHI = zvj_pkg::N_PHI
+) (
+    input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
+    // APB4
+    input  logic                                                       i_psel,
+    input  logic                                                       i_penable,
+    input  logic                                                       i_pwrite,
+    input  logic        [            11:0]                             i_paddr,
+    input  logic        [            31:0]                             i_pwdata,
+    input  logic        [             3:0]                             i_pstrb,
+    input  logic        [             2:0]                             i_pprot,
+    output logic                                                       o_pready,
+    output logic        [            31:0]                             o_prdata,
+    output logic                                                       o_pslverr,
+    // CONFIGURATION
+    output logic                                                       o_enable,
+    output logic        [       N_PHI-1:0]                             o_lane_enable,
+    output thresholds_t                                                o_thresholds,
+    output logic        [       N_ETA-1:0][           11:0]            o_gain_em,
+    output logic        [       N_ETA-1:0][           11:0]            o_gain_had,
+    output logic        [       N_PHI-1:0][      N_ETA-1:0]            o_tower_mask,
+    output logic        [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] o_eg_iso_lut,
+    output logic        [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] o_tau_iso_lut,
+    output logic        [             3:0]                             o_busy_threshold,
+    // STATUS AND EVENTS
+    input  logic                                                       i_frame_open,
+    input  logic                                                       i_busy,
+    input  logic                                                       i_derand_overflow,
+    input  logic        [             7:0]                             i_readout_count_inc,
+    input  logic                                                       i_event_open,
+    input  logic                                                       i_link_error,
+    input  logic                                                       i_bx_split,
+    input  logic        [       N_PHI-1:0]                             i_hdr_err_inc,
+    input  logic        [       N_PHI-1:0]                             i_trl_err_inc
+);
+
+  // ADDRESS MAP
+  localparam int FIXED_ID = 0;  // word index inside 0x000..0x0FC
+  localparam int FIXED_CTRL = 1;
+  localparam int FIXED_STATUS = 2;
+  localparam int FIXED_STICKY = 3;
+  localparam int FIXED_JET_SEED = 4;
+  localparam int FIXED_EG_SEED = 5;
+  localparam int FIXED_TAU_SEED = 6;
+  localparam int FIXED_PU_THRESHOLD = 7;
+  localparam int FIXED_MET_THRESHOLD = 8;
+  localparam int FIXED_HT_THRESHOLD = 9;
+  localparam int FIXED_BUSY_THRESHOLD = 10;
+  localparam int FIXED_EVENT_COUNT = 11;
+  localparam int FIXED_LANE_ENABLE = 12;
+  localparam int N_LANE_ENABLE = 3;
+  localparam int FIXED_READOUT_COUNT = 16;
+  localparam int N_READOUT_COUNT = 8;
+
+  localparam int INDEX_W = 7;
+  localparam int N_INDEX = 2 ** INDEX_W;
+  localparam int N_ISO = ISO_ETA_BINS * ISO_ET_BINS;
+
+  // RESET VALUES
+  localparam logic [31:0] ID_VALUE = 32'h5A56_4A01;
+  localparam logic CTRL_ENABLE_RESET = 1'b1;
+  localparam logic [11:0] GAIN_RESET = 12'h400;
+  localparam logic [ISO_W-1:0] ISO_RESET = 16'hFFFF;
+  localparam logic [3:0] BUSY_THRESHOLD_RESET = 4'd3;
+  localparam thresholds_t THRESHOLDS_RESET = '{
+      ht_threshold: 16'd40,
+      met_threshold: 10'd1,
+      pu_threshold: 10'd8,
+      tau_seed: 10'd8,
+      eg_seed: 9'd4,
+      jet_seed: 10'd10
+  };
+
+  localparam int STICKY_LINK_ERROR = 0;
+  localparam int STICKY_BX_SPLIT = 1;
+  localparam int STICKY_DERAND_OVERFLOW = 2;
+  localparam int STICKY_W = 3;
+
+  localparam int CTRL_ENABLE = 0;
+  localparam int CTRL_CNT_CLEAR = 1;
+
+  typedef logic [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] iso_table_t;
+
+  localparam iso_table_t ISO_TABLE_RESET = iso_table_t'({N_ISO{ISO_RESET}});
+
+  typedef enum logic [2:0] {
+    REGION_FIXED,
+    REGION_GAIN,
+    REGION_TOWER_MASK,
+    REGION_HDR_ERR,
+    REGION_TRL_ERR,
+    REGION_EG_ISO,
+    REGION_TAU_ISO,
+    REGION_NONE
+  } region_e;
+
+  // STORAGE
+  logic                                         enable_r;
+  logic                                         enable_nxt;
+  logic        [          N_PHI-1:0]            lane_enable_r;
+  logic        [          N_PHI-1:0]            lane_enable_nxt;
+  thresholds_t                                  thresholds_r;
+  thresholds_t                                  thresholds_nxt;
+  logic        [                3:0]            busy_threshold_r;
+  logic        [                3:0]            busy_threshold_nxt;
+  logic        [       STICKY_W-1:0]            sticky_r;
+  logic        [       STICKY_W-1:0]            sticky_nxt;
+  logic        [          N_ETA-1:0][     11:0] gain_em_r;
+  logic        [          N_ETA-1:0][     11:0] gain_em_nxt;
+  logic        [          N_ETA-1:0][     11:0] gain_had_r;
+  logic        [          N_ETA-1:0][     11:0] gain_had_nxt;
+  logic        [          N_PHI-1:0][N_ETA-1:0] tower_mask_r;
+  logic        [          N_PHI-1:0][N_ETA-1:0] tower_mask_nxt;
+  iso_table_t                                   eg_iso_r;
+  iso_table_t                                   eg_iso_nxt;
+  iso_table_t                                   tau_iso_r;
+  iso_table_t                                   tau_iso_nxt;
+
+  // COUNTERS
+  logic        [               31:0]            event_count_r;
+  logic        [               31:0]            event_count_nxt;
+  logic        [N_READOUT_COUNT-1:0][     31:0] readout_count_r;
+  logic        [N_READOUT_COUNT-1:0][     31:0] readout_count_nxt;
+  logic        [          N_PHI-1:0][CNT_W-1:0] hdr_count_r;
+  logic        [          N_PHI-1:0][CNT_W-1:0] hdr_count_nxt;
+  logic        [          N_PHI-1:0][CNT_W-1:0] trl_count_r;
+  logic        [          N_PHI-1:0][CNT_W-1:0] trl_count_nxt;
+  logic                                         counter_clear;
+
+  // APB
+  region_e                                      region;
+  logic        [                5:0]            fixed_index;
+  logic        [        INDEX_W-1:0]            table_index;
+  logic                                         tower_mask_half;
+  logic                                         mapped;
+  logic                                         read_only;
+  logic                                         slverr_nxt;
+  logic                                         slverr_r;
+  logic        [               31:0]            read_word;
+  logic        [               31:0]            reset_word;
+  logic        [               31:0]            rdata_nxt;
+  logic        [               31:0]            rdata_r;
+  logic                                         write_en;
+  logic        [               27:0]            strobe_mask;  // up to the widest field
+  logic        [          N_ETA-1:0]            tower_write_mask;  // eta bits of the addressed word
+  logic        [          N_ETA-1:0]            tower_write_data;
+
+  // READ VIEWS
+  logic        [  N_LANE_ENABLE-1:0][     31:0] lane_enable_word;
+  logic        [        N_INDEX-1:0][     31:0] gain_word;
+  logic        [        N_INDEX-1:0][     63:0] tower_mask_word;
+  logic        [        N_INDEX-1:0][     31:0] hdr_count_word;
+  logic        [        N_INDEX-1:0][     31:0] trl_count_word;
+
+  // Only word addresses are decoded, and PPROT carries nothing for this block.
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-net"
+  wire                                          unused_apb;
+`pragma diagnostic pop
+  assign unused_apb = ^{i_pprot, i_paddr[1:0]};
+
+  // ADDRESS DECODE
+  always_comb begin
+    fixed_index     = i_paddr[7:2];
+    table_index     = i_paddr[8:2];
+    tower_mask_half = i_paddr[2];
+    region          = REGION_NONE;
+    mapped          = 1'b0;
+    read_only       = 1'b0;
+
+    casez (i_paddr[11:8])
+      4'b0000: region = REGION_FIXED;
+      4'b0001: region = REGION_GAIN;
+      4'b01??: region = REGION_TOWER_MASK;
+      4'b100?: region = REGION_HDR_ERR;
+      4'b101?: region = REGION_TRL_ERR;
+      4'b110?: region = REGION_EG_ISO;
+      4'b111?: region = REGION_TAU_ISO;
+      default: region = REGION_NONE;
+    endcase
+
+    if (region == REGION_GAIN) begin
+      table_index = {1'b0, i_paddr[7:2]};
+    end else if (region == REGION_TOWER_MASK) begin
+      table_index = i_paddr[9:3];
+    end
+
+    case (region)
+      REGION_FIXED: begin
+        mapped = (int'(fixed_index) < FIXED_LANE_ENABLE + N_LANE_ENABLE)
+            || (int'(fixed_index) >= FIXED_READOUT_COUNT
+            && int'(fixed_index) < FIXED_READOUT_COUNT + N_READOUT_COUNT);
+        read_only = (int'(fixed_index) == FIXED_ID) || (int'(fixed_index) == FIXED_STATUS)
+            || (int'(fixed_index) == FIXED_EVENT_COUNT)
+            || (int'(fixed_index) >= FIXED_READOUT_COUNT);
+      end
+      REGION_GAIN: mapped = int'(table_index) < N_ETA;
+      REGION_TOWER_MASK: mapped = int'(table_index) < N_PHI;
+      REGION_HDR_ERR, REGION_TRL_ERR: begin
+        mapped    = int'(table_index) < N_PHI;
+        read_only = 1'b1;
+      end
+      REGION_EG_ISO, REGION_TAU_ISO: mapped = int'(table_index) < N_ISO;
+      REGION_NONE: mapped = 1'b0;
+      default: mapped = 1'b0;
+    endcase
+
+    slverr_nxt = !mapped || (i_pwrite && read_only);
+  end
+
+  // READ VIEWS
+  always_comb begin
+    lane_enable_word = '0;
+    for (int lane = 0; lane < N_PHI; lane++) begin
+      lane_enable_word[lane/32][lane%32] = lane_enable_r[lane];
+    end
+
+    gain_word = '0;
+    for (int eta = 0; eta < N_ETA; eta++) begin
+      gain_word[eta][11:0]  = gain_em_r[eta];
+      gain_word[eta][27:16] = gain_had_r[eta];
+    end
+
+    tower_mask_word = '0;
+    for (int lane = 0; lane < N_PHI; lane++) begin
+      tower_mask_word[lane][N_ETA-1:0] = tower_mask_r[lane];
+    end
+
+    hdr_count_word = '0;
+    trl_count_word = '0;
+    for (int lane = 0; lane < N_PHI; lane++) begin
+      hdr_count_word[lane][CNT_W-1:0] = hdr_count_r[lane];
+      trl_count_word[lane][CNT_W-1:0] = trl_count_r[lane];
+    end
+  end
+
+  // READ MUX
+  always_comb begin
+    read_word = '0;
+
+    case (region)
+      REGION_FIXED: begin
+        case (int'(fixed_index))
+          FIXED_ID: read_word = ID_VALUE;
+          FIXED_CTRL: read_word[CTRL_ENABLE] = enable_r;
+          FIXED_STATUS: read_word[1:0] = {i_busy, i_frame_open};
+          FIXED_STICKY: read_word[STICKY_W-1:0] = sticky_r;
+          FIXED_JET_SEED: read_word[9:0] = thresholds_r.jet_seed;
+          FIXED_EG_SEED: read_word[8:0] = thresholds_r.eg_seed;
+          FIXED_TAU_SEED: read_word[9:0] = thresholds_r.tau_seed;
+          FIXED_PU_THRESHOLD: read_word[9:0] = thresholds_r.pu_threshold;
+          FIXED_MET_THRESHOLD: read_word[9:0] = thresholds_r.met_threshold;
+          FIXED_HT_THRESHOLD: read_word[15:0] = thresholds_r.ht_threshold;
+          FIXED_BUSY_THRESHOLD: read_word[3:0] = busy_threshold_r;
+          FIXED_EVENT_COUNT: read_word = event_count_r;
+          default: begin
+            if (int'(fixed_index) >= FIXED_LANE_ENABLE
+                && int'(fixed_index) < FIXED_LANE_ENABLE + N_LANE_ENABLE) begin
+              read_word = lane_enable_word[fixed_index[1:0]];
+            end else if (int'(fixed_index) >= FIXED_READOUT_COUNT
+                && int'(fixed_index) < FIXED_READOUT_COUNT + N_READOUT_COUNT) begin
+              read_word = readout_count_r[fixed_index[2:0]];
+            end
+          end
+        endcase
+      end
+      REGION_GAIN: read_word = gain_word[table_index];
+      REGION_TOWER_MASK: begin
+        read_word = tower_mask_half ? tower_mask_word[table_index][63:32]
+            : tower_mask_word[table_index][31:0];
+      end
+      REGION_HDR_ERR: read_word = hdr_count_word[table_index];
+      REGION_TRL_ERR: read_word = trl_count_word[table_index];
+      REGION_EG_ISO: read_word[ISO_W-1:0] = eg_iso_r[table_index[6:4]][table_index[3:0]];
+      REGION_TAU_ISO: read_word[ISO_W-1:0] = tau_iso_r[table_index[6:4]][table_index[3:0]];
+      REGION_NONE: read_word = '0;
+      default: read_word = '0;
+    endcase
+  end
+
+  // RESET IMAGE
+  // An access can complete in the first cycle after reset with its setup
+  // phase in reset. Its read data is taken from the reset values, because in
+  // the first reset cycle the flops still hold their old contents.
+  always_comb begin
+    reset_word = '0;
+
+    case (region)
+      REGION_FIXED: begin
+        case (int'(fixed_index))
+          FIXED_ID: reset_word = ID_VALUE;
+          FIXED_CTRL: reset_word[CTRL_ENABLE] = CTRL_ENABLE_RESET;
+          FIXED_STATUS: reset_word[1:0] = {i_busy, i_frame_open};
+          FIXED_JET_SEED: reset_word[9:0] = THRESHOLDS_RESET.jet_seed;
+          FIXED_EG_SEED: reset_word[8:0] = THRESHOLDS_RESET.eg_seed;
+          FIXED_TAU_SEED: reset_word[9:0] = THRESHOLDS_RESET.tau_seed;
+          FIXED_PU_THRESHOLD: reset_word[9:0] = THRESHOLDS_RESET.pu_threshold;
+          FIXED_MET_THRESHOLD: reset_word[9:0] = THRESHOLDS_RESET.met_threshold;
+          FIXED_HT_THRESHOLD: reset_word[15:0] = THRESHOLDS_RESET.ht_threshold;
+          FIXED_BUSY_THRESHOLD: reset_word[3:0] = BUSY_THRESHOLD_RESET;
+          default: begin
+            for (int lane = 0; lane < N_PHI; lane++) begin
+              if (int'(fixed_index) == FIXED_LANE_ENABLE + lane / 32) begin
+                reset_word[lane%32] = 1'b1;
+              end
+            end
+          end
+        endcase
+      end
+      REGION_GAIN: begin
+        if (int'(table_index) < N_ETA) begin
+          reset_word[11:0]  = GAIN_RESET;
+          reset_word[27:16] = GAIN_RESET;
+        end
+      end
+      REGION_EG_ISO, REGION_TAU_ISO: reset_word[ISO_W-1:0] = ISO_RESET;
+      REGION_TOWER_MASK, REGION_HDR_ERR, REGION_TRL_ERR, REGION_NONE: reset_word = '0;
+      default: reset_word = '0;
+    endcase
+  end
+
+  // READ DATA AND ERROR
+  // Both are formed in the setup phase so the access phase returns flops.
+  always_comb begin
+    rdata_nxt = '0;
+    if (i_psel && !i_pwrite && !slverr_nxt) begin
+      rdata_nxt = i_rst_n ? read_word : reset_word;
+    end
+  end
+
+  // The response also loads in reset, to cover an access phase held across it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r  <= rdata_nxt;
+      slverr_r <= i_psel && slverr_nxt;
+    end else if (i_psel && !i_penable) begin
+      rdata_r  <= rdata_nxt;
+      slverr_r <= slverr_nxt;
+    end
+  end
+
+  assign o_pready  = i_rst_n;
+  assign o_prdata  = rdata_r;
+  assign o_pslverr = slverr_r;
+
+  // WRITE
+  assign write_en  = i_psel && i_penable && i_pwrite && i_rst_n && !slverr_r;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < $bits(strobe_mask); bit_index++) begin
+      strobe_mask[bit_index] = i_pstrb[bit_index/8];
+    end
+
+    for (int eta = 0; eta < N_ETA; eta++) begin
+      tower_write_mask[eta] = int'(tower_mask_half) == eta / 32 && i_pstrb[(eta%32)/8];
+      tower_write_data[eta] = i_pwdata[eta%32];
+    end
+  end
+
+  // CONTROL AND THRESHOLDS
+  always_comb begin
+    enable_nxt         = enable_r;
+    thresholds_nxt     = thresholds_r;
+    busy_threshold_nxt = busy_threshold_r;
+    lane_enable_nxt    = lane_enable_r;
+    counter_clear      = 1'b0;
+
+    if (write_en && region == REGION_FIXED) begin
+      case (int'(fixed_index))
+        FIXED_CTRL: begin
+          enable_nxt    = i_pstrb[0] ? i_pwdata[CTRL_ENABLE] : enable_r;
+          counter_clear = i_pstrb[0] && i_pwdata[CTRL_CNT_CLEAR];
+        end
+        FIXED_JET_SEED: begin
+          thresholds_nxt.jet_seed = (thresholds_r.jet_seed & ~strobe_mask[9:0]) | (i_pwdata[9:0] & strobe_mask[9:0]);
+        end
+        FIXED_EG_SEED: begin
+          thresholds_nxt.eg_seed = (thresholds_r.eg_seed & ~strobe_mask[8:0]) | (i_pwdata[8:0] & strobe_mask[8:0]);
+        end
+        FIXED_TAU_SEED: begin
+          thresholds_nxt.tau_seed = (thresholds_r.tau_seed & ~strobe_mask[9:0]) | (i_pwdata[9:0] & strobe_mask[9:0]);
+        end
+        FIXED_PU_THRESHOLD: begin
+          thresholds_nxt.pu_threshold = (thresholds_r.pu_threshold & ~strobe_mask[9:0]) | (i_pwdata[9:0] & strobe_mask[9:0]);
+        end
+        FIXED_MET_THRESHOLD: begin
+          thresholds_nxt.met_threshold = (thresholds_r.met_threshold & ~strobe_mask[9:0]) | (i_pwdata[9:0] & strobe_mask[9:0]);
+        end
+        FIXED_HT_THRESHOLD: begin
+          thresholds_nxt.ht_threshold = (thresholds_r.ht_threshold & ~strobe_mask[15:0]) | (i_pwdata[15:0] & strobe_mask[15:0]);
+        end
+        FIXED_BUSY_THRESHOLD: begin
+          busy_threshold_nxt = (busy_threshold_r & ~strobe_mask[3:0]) | (i_pwdata[3:0] & strobe_mask[3:0]);
+        end
+        default: begin
+          for (int lane = 0; lane < N_PHI; lane++) begin
+            if (int'(fixed_index) == FIXED_LANE_ENABLE + lane / 32 && i_pstrb[(lane%32)/8]) begin
+              lane_enable_nxt[lane] = i_pwdata[lane%32];
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // STICKY FLAGS
+  // A hardware set wins over a clear written in the same cycle.
+  always_comb begin
+    sticky_nxt = sticky_r;
+    if (write_en && region == REGION_FIXED && int'(fixed_index) == FIXED_STICKY) begin
+      sticky_nxt = sticky_r & ~(i_pwdata[STICKY_W-1:0] & strobe_mask[STICKY_W-1:0]);
+    end
+    sticky_nxt[STICKY_LINK_ERROR]      = sticky_nxt[STICKY_LINK_ERROR] || i_link_error;
+    sticky_nxt[STICKY_BX_SPLIT]        = sticky_nxt[STICKY_BX_SPLIT] || i_bx_split;
+    sticky_nxt[STICKY_DERAND_OVERFLOW] = sticky_nxt[STICKY_DERAND_OVERFLOW] || i_derand_overflow;
+  end
+
+  // TABLES
+  always_comb begin
+    gain_em_nxt    = gain_em_r;
+    gain_had_nxt   = gain_had_r;
+    tower_mask_nxt = tower_mask_r;
+    eg_iso_nxt     = eg_iso_r;
+    tau_iso_nxt    = tau_iso_r;
+
+    for (int eta = 0; eta < N_ETA; eta++) begin
+      if (write_en && region == REGION_GAIN && int'(table_index) == eta) begin
+        gain_em_nxt[eta] = (gain_em_r[eta] & ~strobe_mask[11:0]) | (i_pwdata[11:0] & strobe_mask[11:0]);
+        gain_had_nxt[eta] = (gain_had_r[eta] & ~strobe_mask[27:16]) | (i_pwdata[27:16] & strobe_mask[27:16]);
+      end
+    end
+
+    for (int lane = 0; lane < N_PHI; lane++) begin
+      if (write_en && region == REGION_TOWER_MASK && int'(table_index) == lane) begin
+        tower_mask_nxt[lane] = (tower_mask_r[lane] & ~tower_write_mask)
+            | (tower_write_data & tower_write_mask);
+      end
+    end
+
+    for (int row = 0; row < ISO_ETA_BINS; row++) begin
+      for (int bin = 0; bin < ISO_ET_BINS; bin++) begin
+        if (write_en && region == REGION_EG_ISO && int'(table_index) == row * ISO_ET_BINS + bin) begin
+          eg_iso_nxt[row][bin] = (eg_iso_r[row][bin] & ~strobe_mask[ISO_W-1:0])
+              | (i_pwdata[ISO_W-1:0] & strobe_mask[ISO_W-1:0]);
+        end
+        if (write_en && region == REGION_TAU_ISO && int'(table_index) == row * ISO_ET_BINS + bin) begin
+          tau_iso_nxt[row][bin] = (tau_iso_r[row][bin] & ~strobe_mask[ISO_W-1:0])
+              | (i_pwdata[ISO_W-1:0] & strobe_mask[ISO_W-1:0]);
+        end
+      end
+    end
+  end
+
+  // COUNTER UPDATE
+  // A clear and an increment in the same cycle leave the counter at zero.
+  always_comb begin
+    event_count_nxt = event_count_r;
+    if (counter_clear) begin
+      event_count_nxt = '0;
+    end else if (i_event_open) begin
+      event_count_nxt = event_count_r + 32'd1;
+    end
+
+    for (int index = 0; index < N_READOUT_COUNT; index++) begin
+      readout_count_nxt[index] = readout_count_r[index];
+      if (counter_clear) begin
+        readout_count_nxt[index] = '0;
+      end else if (i_readout_count_inc[index] && readout_count_r[index] != '1) begin
+        readout_count_nxt[index] = readout_count_r[index] + 32'd1;
+      end
+    end
+
+    for (int lane = 0; lane < N_PHI; lane++) begin
+      hdr_count_nxt[lane] = hdr_count_r[lane];
+      trl_count_nxt[lane] = trl_count_r[lane];
+      if (counter_clear) begin
+        hdr_count_nxt[lane] = '0;
+        trl_count_nxt[lane] = '0;
+      end else begin
+        if (i_hdr_err_inc[lane] && hdr_count_r[lane] != '1) begin
+          hdr_count_nxt[lane] = hdr_count_r[lane] + CNT_W'(1'b1);
+        end
+        if (i_trl_err_inc[lane] && trl_count_r[lane] != '1) begin
+          trl_count_nxt[lane] = trl_count_r[lane] + CNT_W'(1'b1);
+        end
+      end
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r         <= CTRL_ENABLE_RESET;
+      lane_enable_r    <= '1;
+      thresholds_r     <= THRESHOLDS_RESET;
+      busy_threshold_r <= BUSY_THRESHOLD_RESET;
+      sticky_r         <= '0;
+      gain_em_r        <= '{default: GAIN_RESET};
+      gain_had_r       <= '{default: GAIN_RESET};
+      tower_mask_r     <= '0;
+      eg_iso_r         <= ISO_TABLE_RESET;
+      tau_iso_r        <= ISO_TABLE_RESET;
+      event_count_r    <= '0;
+      readout_count_r  <= '0;
+      hdr_count_r      <= '0;
+      trl_count_r      <= '0;
+    end else begin
+      enable_r         <= enable_nxt;
+      lane_enable_r    <= lane_enable_nxt;
+      thresholds_r     <= thresholds_nxt;
+      busy_threshold_r <= busy_threshold_nxt;
+      sticky_r         <= sticky_nxt;
+      gain_em_r        <= gain_em_nxt;
+      gain_had_r       <= gain_had_nxt;
+      tower_mask_r     <= tower_mask_nxt;
+      eg_iso_r         <= eg_iso_nxt;
+      tau_iso_r        <= tau_iso_nxt;
+      event_count_r    <= event_count_nxt;
+      readout_count_r  <= readout_count_nxt;
+      hdr_count_r      <= hdr_count_nxt;
+      trl_count_r      <= trl_count_nxt;
+    end
+  end
+
+  // OUTPUTS
+  assign o_enable         = enable_r;
+  assign o_lane_enable    = lane_enable_r;
+  assign o_thresholds     = thresholds_r;
+  assign o_busy_threshold = busy_threshold_r;
+  assign o_gain_em        = gain_em_r;
+  assign o_gain_had       = gain_had_r;
+  assign o_tower_mask     = tower_mask_r;
+  assign o_eg_iso_lut     = eg_iso_r;
+  assign o_tau_iso_lut    = tau_iso_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (N_PHI >= 1 && N_PHI <= LANES_MAX && N_ETA >= 1 && N_ETA <= 64)
+    else $fatal(1, "zvj_regs: grid %0d x %0d does not fit the register map", N_ETA, N_PHI);
+  end
+
+  logic setup_phase;
+  logic access_phase;
+  logic access_done;
+
+  assign setup_phase  = i_psel && !i_penable;
+  assign access_phase = i_psel && i_penable;
+  assign access_done  = access_phase && o_pready;
+
+  default clocking cb @(posedge i_clk);
+  endclocking
+
+  a_pready_low_in_reset :
+  assert property (!i_rst_n |-> !o_pready);
+
+  a_access_after_setup :
+  assert property (disable iff (!i_rst_n) access_phase |-> $past(i_psel && !access_done));
+
+  a_setup_then_access :
+  assert property (disable iff (!i_rst_n) setup_phase |=> access_phase);
+
+  a_setup_stable :
+  assert property (disable iff (!i_rst_n) setup_phase |=> $stable({i_paddr, i_pwrite}));
+
+  a_setup_stable_write :
+  assert property (disable iff (!i_rst_n) setup_phase && i_pwrite |=> $stable({i_pwdata, i_pstrb}));
+
+  a_sticky_set_wins :
+  assert property (disable iff (!i_rst_n) i_link_error |=> sticky_r[STICKY_LINK_ERROR]);
+
+  for (genvar index = 0; index < N_READOUT_COUNT; index++) begin : g_readout_assert
+    a_readout_saturates :
+    assert property (disable iff (!i_rst_n)
+        readout_count_r[index] == '1 && !counter_clear |=> readout_count_r[index] == '1);
+  end
+
+  for (genvar lane = 0; lane < N_PHI; lane++) begin : g_lane_assert
+    a_hdr_saturates :
+    assert property (disable iff (!i_rst_n)
+        hdr_count_r[lane] == '1 && !counter_clear |=> hdr_count_r[lane] == '1);
+
+    a_trl_saturates :
+    assert property (disable iff (!i_rst_n)
+        trl_count_r[lane] == '1 && !counter_clear |=> trl_count_r[lane] == '1);
+  end
+`endif
+
+endmodule
