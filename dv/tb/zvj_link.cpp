@@ -1,0 +1,197 @@
+#include <algorithm>
+
+#include "zvj_tb.h"
+
+namespace zvj_tb {
+
+// LANE WORDS
+
+uint16_t crc16_word(uint16_t crc, uint32_t word) {
+  for (int bit = 23; bit >= 0; --bit) {
+    const bool feedback = ((word >> bit) & 1) != ((crc >> 15) & 1);
+    crc = static_cast<uint16_t>(crc << 1);
+    if (feedback) crc ^= 0x1021;
+  }
+  return crc;
+}
+
+uint32_t header_word(uint32_t bx, uint32_t reserved) {
+  return (kHeaderMarker << 16) | ((reserved & 0xF) << 12) | (bx & 0xFFF);
+}
+
+// TRAFFIC
+
+static uint32_t idle_word(Rng& rng) {
+  uint32_t word = static_cast<uint32_t>(rng()) & 0xFFFFFF;
+  if ((word >> 16) == kHeaderMarker) word ^= 0x010000;
+  return word;
+}
+
+void Traffic::extend(uint64_t cycles) {
+  while (length() < cycles) {
+    for (int lane = 0; lane < kNPhi; ++lane) {
+      valid_.push_back(0);
+      data_.push_back(idle_word(rng_));
+    }
+  }
+}
+
+void Traffic::release(uint64_t cycle) {
+  if (cycle <= base_) return;
+  const uint64_t count = (std::min(cycle, length()) - base_) * kNPhi;
+  valid_.erase(valid_.begin(), valid_.begin() + static_cast<std::ptrdiff_t>(count));
+  data_.erase(data_.begin(), data_.begin() + static_cast<std::ptrdiff_t>(count));
+  base_ += count / kNPhi;
+}
+
+void Traffic::set(uint64_t cycle, int lane, bool valid, uint32_t data) {
+  if (cycle < base_) return;
+  extend(cycle + 1);
+  valid_[(cycle - base_) * kNPhi + lane] = valid;
+  data_[(cycle - base_) * kNPhi + lane] = data & 0xFFFFFF;
+}
+
+bool Traffic::valid(uint64_t cycle, int lane) const {
+  return cycle >= base_ && cycle < length() && valid_[(cycle - base_) * kNPhi + lane];
+}
+
+uint32_t Traffic::data(uint64_t cycle, int lane) const {
+  return cycle >= base_ && cycle < length() ? data_[(cycle - base_) * kNPhi + lane] : 0;
+}
+
+void Traffic::garbage(uint64_t start, uint64_t cycles, int lane) {
+  for (uint64_t cycle = start; cycle < start + cycles; ++cycle) set(cycle, lane, true, idle_word(rng_));
+}
+
+uint64_t Traffic::place(const FramePlan& plan, uint64_t start) {
+  static const LaneFault kNoFault;
+  std::array<uint32_t, kSlots> words{};
+
+  for (int lane = 0; lane < kNPhi; ++lane) {
+    const auto found = plan.faults.find(lane);
+    const LaneFault& fault = found == plan.faults.end() ? kNoFault : found->second;
+
+    // Frame words
+    const uint32_t reserved = plan.random_reserved ? static_cast<uint32_t>(rng_()) : 0;
+    words[0] = header_word(fault.bx.value_or(plan.bx), reserved);
+    if (fault.bad_header_marker) words[0] ^= 0x400000;
+    for (int eta = 0; eta < kNEta; ++eta) {
+      uint32_t word = plan.towers[lane * kNEta + eta] & 0xFFFFFF;
+      if (plan.random_reserved) word |= (static_cast<uint32_t>(rng_()) & 0xF) << 20;
+      words[eta + 1] = word;
+    }
+    uint16_t crc = 0xFFFF;
+    for (int slot = 0; slot < kTrailerSlot; ++slot) crc = crc16_word(crc, words[slot]);
+    crc ^= fault.crc_flip;
+    words[kTrailerSlot] = ((fault.bad_trailer_marker ? kTrailerMarker ^ 0x01 : kTrailerMarker) << 16) | crc;
+
+    // Valid pattern
+    for (int slot = 0; slot < kSlots; ++slot) {
+      bool valid = !fault.silent;
+      if (fault.drop_from >= 0 && slot >= fault.drop_from &&
+          (fault.drop_count == 0 || slot < fault.drop_from + fault.drop_count))
+        valid = false;
+      const uint64_t cycle = start + slot + fault.delay;
+      set(cycle, lane, valid, valid ? words[slot] : idle_word(rng_));
+    }
+  }
+  return start + kSlots;
+}
+
+// LINK MODEL
+
+bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegModel& regs,
+                     LinkEvent& closed) {
+  if (!rst_n) {
+    reset();
+    return false;
+  }
+
+  // Frame opening
+  if (!open_) {
+    if (!regs.enable()) return false;
+    int enabled = 0;
+    int headers = 0;
+    std::array<int, 12> ones{};
+    for (int lane = 0; lane < kNPhi; ++lane) {
+      if (!regs.lane_enabled(lane)) continue;
+      ++enabled;
+      const uint32_t word = traffic.data(cycle, lane);
+      if (!traffic.valid(cycle, lane) || (word >> 16) != kHeaderMarker) continue;
+      ++headers;
+      for (int bit = 0; bit < 12; ++bit) ones[bit] += (word >> bit) & 1;
+    }
+    if (enabled == 0 || 2 * headers <= enabled) return false;
+
+    uint32_t reference = 0;
+    for (int bit = 0; bit < 12; ++bit)
+      if (2 * ones[bit] > headers) reference |= 1u << bit;
+
+    event_ = LinkEvent();
+    event_.in.init(kNEta, kNPhi);
+    event_.in.bx = static_cast<uint16_t>(reference);
+    event_.in.evnum = evnum_;
+    event_.in.thr = regs.thresholds();
+    event_.in.tab = regs.tables();
+    event_.open_cycle = cycle;
+    crc_.assign(kNPhi, 0xFFFF);
+
+    int matching = 0;
+    for (int lane = 0; lane < kNPhi; ++lane) {
+      zvj::LaneStatus& status = event_.in.lane[lane];
+      const uint32_t word = traffic.data(cycle, lane);
+      if (!regs.lane_enabled(lane)) {
+        status.state = zvj::LaneState::kDisabled;
+      } else if (traffic.valid(cycle, lane) && (word >> 16) == kHeaderMarker &&
+                 (word & 0xFFF) == reference) {
+        status.state = zvj::LaneState::kLive;
+        crc_[lane] = crc16_word(0xFFFF, word);
+        ++matching;
+      } else {
+        status.state = zvj::LaneState::kHeaderError;
+      }
+    }
+    event_.in.bx_split = 2 * matching <= enabled;
+
+    regs.count_open();
+    open_ = true;
+    slot_ = 0;
+    return false;
+  }
+
+  // Tower slots
+  ++slot_;
+  if (slot_ <= kNEta) {
+    const int eta = slot_ - 1;
+    for (int lane = 0; lane < kNPhi; ++lane) {
+      zvj::LaneStatus& status = event_.in.lane[lane];
+      const uint32_t word = traffic.data(cycle, lane);
+      event_.in.at(eta, lane) = word;
+      if (status.state != zvj::LaneState::kLive) continue;
+      if (!traffic.valid(cycle, lane)) {
+        status.state = zvj::LaneState::kLostValid;
+        status.lost_column = eta;
+      } else {
+        crc_[lane] = crc16_word(crc_[lane], word);
+      }
+    }
+    return false;
+  }
+
+  // Trailer slot
+  for (int lane = 0; lane < kNPhi; ++lane) {
+    zvj::LaneStatus& status = event_.in.lane[lane];
+    if (status.state != zvj::LaneState::kLive) continue;
+    const uint32_t word = traffic.data(cycle, lane);
+    if (!traffic.valid(cycle, lane) || (word >> 16) != kTrailerMarker || (word & 0xFFFF) != crc_[lane])
+      status.state = zvj::LaneState::kTrailerError;
+  }
+  event_.trailer_cycle = cycle;
+  closed = event_;
+  regs.count_event(closed);
+  open_ = false;
+  evnum_ = (evnum_ + 1) & 0xFFFFFF;
+  return true;
+}
+
+}  // namespace zvj_tb

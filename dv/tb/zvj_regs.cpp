@@ -1,0 +1,380 @@
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <iostream>
+#include <sstream>
+#include <tuple>
+
+#include "zvj_tb.h"
+
+namespace zvj_tb {
+
+namespace {
+
+uint32_t lane_bits(int word) {
+  const int low = 32 * word;
+  if (kNPhi <= low) return 0;
+  if (kNPhi >= low + 32) return 0xFFFFFFFF;
+  return (1u << (kNPhi - low)) - 1;
+}
+
+uint32_t tower_mask_bits(int half) {
+  const int low = 32 * half;
+  if (kNEta <= low) return 0;
+  if (kNEta >= low + 32) return 0xFFFFFFFF;
+  return (1u << (kNEta - low)) - 1;
+}
+
+uint32_t strobe_mask(uint32_t strb) {
+  uint32_t mask = 0;
+  for (int byte = 0; byte < 4; ++byte)
+    if ((strb >> byte) & 1) mask |= 0xFFu << (8 * byte);
+  return mask;
+}
+
+struct Field {
+  uint32_t* value;
+  uint32_t mask;
+};
+
+}  // namespace
+
+// REGISTER FILE
+
+void RegModel::reset() {
+  ctrl_ = 1;
+  sticky_ = 0;
+  jet_seed_ = 10;
+  eg_seed_ = 4;
+  tau_seed_ = 8;
+  pu_threshold_ = 8;
+  met_threshold_ = 1;
+  ht_threshold_ = 40;
+  busy_threshold_ = 3;
+  for (int word = 0; word < 3; ++word) lane_enable_[word] = lane_bits(word);
+  gain_.assign(kNEta, 0x04000400);
+  tower_mask_.assign(2 * kNPhi, 0);
+  eg_iso_.fill(0xFFFF);
+  tau_iso_.fill(0xFFFF);
+  clear_counters();
+}
+
+void RegModel::clear_counters() {
+  event_count_ = 0;
+  readout_.fill(0);
+  hdr_err_.assign(kNPhi, 0);
+  trl_err_.assign(kNPhi, 0);
+}
+
+void RegModel::count_open() { ++event_count_; }
+
+void RegModel::count_event(const LinkEvent& event) {
+  bool lost = false;
+  bool trailer = false;
+  for (int lane = 0; lane < kNPhi; ++lane) {
+    const zvj::LaneState state = event.in.lane[lane].state;
+    if (state == zvj::LaneState::kHeaderError || state == zvj::LaneState::kLostValid)
+      hdr_err_[lane] = std::min<uint32_t>(hdr_err_[lane] + 1, 0xFFFF);
+    if (state == zvj::LaneState::kTrailerError)
+      trl_err_[lane] = std::min<uint32_t>(trl_err_[lane] + 1, 0xFFFF);
+    lost |= state == zvj::LaneState::kLostValid;
+    trailer |= state == zvj::LaneState::kTrailerError;
+  }
+  if (event.in.bx_split || lost || trailer) sticky_ |= 1;
+  if (event.in.bx_split) sticky_ |= 2;
+}
+
+std::optional<uint32_t> RegModel::read_value(uint32_t address, bool& mapped, bool& read_only) const {
+  mapped = true;
+  read_only = true;
+  switch (address) {
+    case reg::kId:
+      return reg::kIdValue;
+    case reg::kStatus:
+      return busy_threshold_ >= kDerandomizerEntries ? 2 : 0;
+    case reg::kEventCount:
+      return event_count_;
+    default:
+      break;
+  }
+  // BUSY_CYCLES is judged only when o_busy was never expected, because the
+  // delay from a derandomizer change to o_busy is not specified.
+  if (address == reg::kL1aLast && readout_[kBusyCycles]) return std::nullopt;
+  if (address >= reg::kL1aReceived && address <= reg::kL1aLast)
+    return static_cast<uint32_t>(readout_[(address - reg::kL1aReceived) / 4]);
+  if (address >= reg::kHdrErrCount && address < reg::kHdrErrCount + 4 * kNPhi)
+    return hdr_err_[(address - reg::kHdrErrCount) / 4];
+  if (address >= reg::kTrlErrCount && address < reg::kTrlErrCount + 4 * kNPhi)
+    return trl_err_[(address - reg::kTrlErrCount) / 4];
+
+  read_only = false;
+  switch (address) {
+    case reg::kCtrl:
+      return ctrl_ & 1;
+    case reg::kSticky:
+      return sticky_;
+    case reg::kJetSeed:
+      return jet_seed_;
+    case reg::kEgSeed:
+      return eg_seed_;
+    case reg::kTauSeed:
+      return tau_seed_;
+    case reg::kPuThreshold:
+      return pu_threshold_;
+    case reg::kMetThreshold:
+      return met_threshold_;
+    case reg::kHtThreshold:
+      return ht_threshold_;
+    case reg::kBusyThreshold:
+      return busy_threshold_;
+    default:
+      break;
+  }
+  if (address >= reg::kLaneEnable && address < reg::kLaneEnable + 12)
+    return lane_enable_[(address - reg::kLaneEnable) / 4];
+  if (address >= reg::kGain && address < reg::kGain + 4 * kNEta) return gain_[(address - reg::kGain) / 4];
+  if (address >= reg::kTowerMask && address < reg::kTowerMask + 8 * kNPhi)
+    return tower_mask_[(address - reg::kTowerMask) / 4];
+  if (address >= reg::kEgIsoLut && address < reg::kEgIsoLut + 512) return eg_iso_[(address - reg::kEgIsoLut) / 4];
+  if (address >= reg::kTauIsoLut && address < reg::kTauIsoLut + 512)
+    return tau_iso_[(address - reg::kTauIsoLut) / 4];
+
+  mapped = false;
+  return 0;
+}
+
+ApbExpect RegModel::expect(bool write, uint32_t address) const {
+  ApbExpect result;
+  bool mapped = false;
+  bool read_only = false;
+  const std::optional<uint32_t> value = read_value(address, mapped, read_only);
+  result.slverr = !mapped || (write && read_only);
+  if (!write) result.rdata = *result.slverr ? 0 : value;
+
+  // The upper TOWER_MASK word of a lane holds no tower when N_ETA <= 32. We
+  // treat it as mapped and reading zero, but do not judge its error response.
+  if (address >= reg::kTowerMask && address < reg::kTowerMask + 8 * kNPhi && ((address >> 2) & 1) &&
+      tower_mask_bits(1) == 0)
+    result.slverr.reset();
+  return result;
+}
+
+void RegModel::write(uint32_t address, uint32_t data, uint32_t strb) {
+  bool mapped = false;
+  bool read_only = false;
+  const std::optional<uint32_t> old = read_value(address, mapped, read_only);
+  if (!mapped || read_only) return;
+  const uint32_t bytes = strobe_mask(strb);
+  const uint32_t merged = (*old & ~bytes) | (data & bytes);
+
+  if (address == reg::kCtrl) {
+    ctrl_ = merged & 1;
+    if (data & bytes & 2) clear_counters();
+    return;
+  }
+  if (address == reg::kSticky) {
+    sticky_ &= ~(data & bytes);
+    return;
+  }
+
+  Field field{nullptr, 0};
+  switch (address) {
+    case reg::kJetSeed:
+      field = {&jet_seed_, 0x3FF};
+      break;
+    case reg::kEgSeed:
+      field = {&eg_seed_, 0x1FF};
+      break;
+    case reg::kTauSeed:
+      field = {&tau_seed_, 0x3FF};
+      break;
+    case reg::kPuThreshold:
+      field = {&pu_threshold_, 0x3FF};
+      break;
+    case reg::kMetThreshold:
+      field = {&met_threshold_, 0x3FF};
+      break;
+    case reg::kHtThreshold:
+      field = {&ht_threshold_, 0xFFFF};
+      break;
+    case reg::kBusyThreshold:
+      field = {&busy_threshold_, 0xF};
+      break;
+    default:
+      break;
+  }
+  if (address >= reg::kLaneEnable && address < reg::kLaneEnable + 12) {
+    const int word = (address - reg::kLaneEnable) / 4;
+    field = {&lane_enable_[word], lane_bits(word)};
+  } else if (address >= reg::kGain && address < reg::kTowerMask) {
+    field = {&gain_[(address - reg::kGain) / 4], 0x0FFF0FFF};
+  } else if (address >= reg::kTowerMask && address < reg::kHdrErrCount) {
+    const uint32_t index = (address - reg::kTowerMask) / 4;
+    field = {&tower_mask_[index], tower_mask_bits(index & 1)};
+  } else if (address >= reg::kEgIsoLut && address < reg::kTauIsoLut) {
+    field = {&eg_iso_[(address - reg::kEgIsoLut) / 4], 0xFFFF};
+  } else if (address >= reg::kTauIsoLut) {
+    field = {&tau_iso_[(address - reg::kTauIsoLut) / 4], 0xFFFF};
+  }
+  if (field.value) *field.value = merged & field.mask;
+}
+
+zvj::Thresholds RegModel::thresholds() const {
+  zvj::Thresholds thr;
+  thr.jet_seed = jet_seed_;
+  thr.eg_seed = eg_seed_;
+  thr.tau_seed = tau_seed_;
+  thr.pu_threshold = pu_threshold_;
+  thr.met_threshold = met_threshold_;
+  thr.ht_threshold = ht_threshold_;
+  return thr;
+}
+
+zvj::Tables RegModel::tables() const {
+  zvj::Tables tab;
+  tab.reset(kNEta, kNPhi);
+  for (int eta = 0; eta < kNEta; ++eta) {
+    tab.gain_em[eta] = static_cast<uint16_t>(gain_[eta] & 0xFFF);
+    tab.gain_had[eta] = static_cast<uint16_t>((gain_[eta] >> 16) & 0xFFF);
+  }
+  for (int lane = 0; lane < kNPhi; ++lane)
+    tab.tower_mask[lane] = tower_mask_[2 * lane] | (uint64_t{tower_mask_[2 * lane + 1]} << 32);
+  for (int index = 0; index < 128; ++index) {
+    tab.eg_iso_lut[index / 16][index % 16] = static_cast<uint16_t>(eg_iso_[index]);
+    tab.tau_iso_lut[index / 16][index % 16] = static_cast<uint16_t>(tau_iso_[index]);
+  }
+  return tab;
+}
+
+// REGISTER NAMES
+
+bool register_address(const std::string& name, uint32_t& address, int& table_words) {
+  static const std::map<std::string, uint32_t> kSingle = {
+      {"ID", reg::kId},
+      {"CTRL", reg::kCtrl},
+      {"STATUS", reg::kStatus},
+      {"STICKY", reg::kSticky},
+      {"JET_SEED", reg::kJetSeed},
+      {"EG_SEED", reg::kEgSeed},
+      {"TAU_SEED", reg::kTauSeed},
+      {"PU_THRESHOLD", reg::kPuThreshold},
+      {"MET_THRESHOLD", reg::kMetThreshold},
+      {"HT_THRESHOLD", reg::kHtThreshold},
+      {"BUSY_THRESHOLD", reg::kBusyThreshold},
+      {"EVENT_COUNT", reg::kEventCount},
+      {"LANE_ENABLE0", reg::kLaneEnable},
+      {"LANE_ENABLE1", reg::kLaneEnable + 4},
+      {"LANE_ENABLE2", reg::kLaneEnable + 8},
+      {"L1A_RECEIVED", 0x040},
+      {"L1A_MATCHED", 0x044},
+      {"L1A_UNMATCHED", 0x048},
+      {"L1A_DUPLICATE", 0x04C},
+      {"L1A_TOO_OLD", 0x050},
+      {"L1A_OVERFLOW", 0x054},
+      {"RECORDS_SENT", 0x058},
+      {"BUSY_CYCLES", 0x05C},
+  };
+  static const std::map<std::string, std::pair<uint32_t, int>> kTables = {
+      {"GAIN", {reg::kGain, kNEta}},
+      {"TOWER_MASK", {reg::kTowerMask, 2 * kNPhi}},
+      {"HDR_ERR_COUNT", {reg::kHdrErrCount, kNPhi}},
+      {"TRL_ERR_COUNT", {reg::kTrlErrCount, kNPhi}},
+      {"EG_ISO_LUT", {reg::kEgIsoLut, 128}},
+      {"TAU_ISO_LUT", {reg::kTauIsoLut, 128}},
+  };
+
+  const auto single = kSingle.find(name);
+  if (single != kSingle.end()) {
+    address = single->second;
+    table_words = 1;
+    return true;
+  }
+
+  // NAME or NAME[index], index in words from the table base
+  const size_t bracket = name.find('[');
+  const auto table = kTables.find(name.substr(0, bracket));
+  if (table == kTables.end()) return false;
+  address = table->second.first;
+  table_words = table->second.second;
+  if (bracket != std::string::npos) {
+    const int index = std::atoi(name.c_str() + bracket + 1);
+    if (index < 0 || index >= table_words) return false;
+    address += 4 * index;
+    table_words = 1;
+  }
+  return true;
+}
+
+std::string register_name(uint32_t address) {
+  static const std::vector<std::pair<uint32_t, std::string>> kNames = {
+      {0x000, "ID"},
+      {0x004, "CTRL"},
+      {0x008, "STATUS"},
+      {0x00C, "STICKY"},
+      {0x010, "JET_SEED"},
+      {0x014, "EG_SEED"},
+      {0x018, "TAU_SEED"},
+      {0x01C, "PU_THRESHOLD"},
+      {0x020, "MET_THRESHOLD"},
+      {0x024, "HT_THRESHOLD"},
+      {0x028, "BUSY_THRESHOLD"},
+      {0x02C, "EVENT_COUNT"},
+      {0x030, "LANE_ENABLE0"},
+      {0x034, "LANE_ENABLE1"},
+      {0x038, "LANE_ENABLE2"},
+      {0x040, "L1A_RECEIVED"},
+      {0x044, "L1A_MATCHED"},
+      {0x048, "L1A_UNMATCHED"},
+      {0x04C, "L1A_DUPLICATE"},
+      {0x050, "L1A_TOO_OLD"},
+      {0x054, "L1A_OVERFLOW"},
+      {0x058, "RECORDS_SENT"},
+      {0x05C, "BUSY_CYCLES"},
+  };
+  static const std::vector<std::tuple<uint32_t, uint32_t, std::string>> kTables = {
+      {reg::kGain, kNEta, "GAIN"},
+      {reg::kTowerMask, 2 * kNPhi, "TOWER_MASK"},
+      {reg::kHdrErrCount, kNPhi, "HDR_ERR_COUNT"},
+      {reg::kTrlErrCount, kNPhi, "TRL_ERR_COUNT"},
+      {reg::kEgIsoLut, 128, "EG_ISO_LUT"},
+      {reg::kTauIsoLut, 128, "TAU_ISO_LUT"},
+  };
+  char text[48];
+  for (const auto& name : kNames)
+    if (name.first == address) return name.second;
+  for (const auto& table : kTables) {
+    const uint32_t base = std::get<0>(table);
+    if (address >= base && address < base + 4 * std::get<1>(table)) {
+      std::snprintf(text, sizeof text, "%s[%u]", std::get<2>(table).c_str(), (address - base) / 4);
+      return text;
+    }
+  }
+  std::snprintf(text, sizeof text, "0x%03x", address);
+  return text;
+}
+
+// KNOWN ISSUES
+
+bool KnownIssues::load(const std::string& path) {
+  static const std::map<std::string, Group> kNames = {
+      {"header", Group::kHeader}, {"jet", Group::kJet},   {"eg", Group::kEg},
+      {"tau", Group::kTau},       {"sums", Group::kSums}, {"unused", Group::kUnused},
+  };
+  std::ifstream file(path);
+  if (!file) return false;
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream words(line);
+    std::string kind, name;
+    if (!(words >> kind >> name) || kind != "field") continue;
+    const auto group = kNames.find(name);
+    if (group == kNames.end()) {
+      std::cerr << "zvj_sim: unknown field group '" << name << "' in " << path << "\n";
+      return false;
+    }
+    fields.insert(group->second);
+  }
+  return true;
+}
+
+}  // namespace zvj_tb

@@ -1,0 +1,648 @@
+#include <functional>
+#include <iostream>
+
+#include "zvj_bench.h"
+#include "zvj_gen.h"
+
+namespace zvj_tb {
+
+namespace {
+
+class Scenario {
+ public:
+  Scenario(Bench& bench, const Options& options)
+      : bench_(bench),
+        options_(options),
+        rng_(options.seed * 0x9E3779B97F4A7C15ull + 1),
+        generator_(options.seed, config(options.pileup, options.full_occupancy)),
+        quiet_(options.seed + 7, config(options.pileup / 8, false)),
+        cursor_(bench.cycle()) {}
+
+  // EVENT CONTENT
+
+  zvj::EventIn blank() {
+    zvj::EventIn in;
+    in.init(kNEta, kNPhi);
+    return in;
+  }
+
+  zvj::EventIn random_event() {
+    zvj::EventIn in = blank();
+    generator_.fill(in);
+    return in;
+  }
+
+  zvj::EventIn quiet_event() {
+    zvj::EventIn in = blank();
+    quiet_.fill(in);
+    return in;
+  }
+
+  FramePlan plan(const zvj::EventIn& in) {
+    FramePlan result;
+    result.towers = in.word;
+    bx_ = (bx_ + 1 + uniform(rng_, 3)) % 3564;
+    result.bx = bx_;
+    result.random_reserved = true;
+    return result;
+  }
+
+  // Places a frame gap cycles after the previous one and returns its slot 0.
+  uint64_t send(const FramePlan& frame, uint64_t gap = 0) {
+    const uint64_t start = cursor_ + gap;
+    cursor_ = bench_.traffic().place(frame, start);
+    return start;
+  }
+
+  uint64_t send_at(const FramePlan& frame, uint64_t start) {
+    cursor_ = start;
+    return send(frame);
+  }
+
+  void settle() {
+    bench_.settle();
+    cursor_ = std::max(cursor_, bench_.cycle());
+  }
+
+  int random_lane() { return static_cast<int>(uniform(rng_, kNPhi)); }
+  int random_eta() { return static_cast<int>(uniform(rng_, kNEta)); }
+  uint32_t random_gap() {
+    const uint32_t kind = uniform(rng_, 10);
+    if (kind < 6) return 0;
+    if (kind < 9) return uniform(rng_, 1, 20);
+    return 100;
+  }
+
+  void rectangle(zvj::EventIn& in, int eta, int phi, int eta_size, int phi_size, uint32_t em, uint32_t had) {
+    for (int e = eta; e < eta + eta_size && e < kNEta; ++e)
+      for (int p = phi; p < phi + phi_size; ++p) zvj::set_tower(in, e, (p + kNPhi) % kNPhi, em, had);
+  }
+
+  // SCENARIOS
+
+  void random_run() {
+    for (int event = 0; event < options_.events; ++event) send(plan(random_event()), random_gap());
+  }
+
+  void plateau() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = event % 2 ? quiet_event() : blank();
+      const uint32_t em = uniform(rng_, 3, 60);
+      const uint32_t had = uniform(rng_, 0, 40);
+      const int eta = random_eta();
+      const int phi = random_lane();
+      switch (event % 6) {
+        case 0:
+          zvj::build_ring_plateau(in, eta, em, had);
+          break;
+        case 1:
+          rectangle(in, eta, phi, uniform(rng_, 1, 3), uniform(rng_, 2, 5), em, had);
+          break;
+        case 2:
+          for (int p = 0; p < kNPhi; ++p) zvj::build_saturated(in, eta, p, true, event % 4 == 2);
+          break;
+        case 3:
+          rectangle(in, eta, kNPhi - 2, 2, 4, em, had);
+          break;
+        case 4:
+          zvj::set_tower(in, eta, phi, em, had);
+          zvj::set_tower(in, std::min(eta + 4, kNEta - 1), (phi + 4) % kNPhi, em, had);
+          zvj::set_tower(in, eta, (phi + 5) % kNPhi, em, had);
+          break;
+        default:
+          zvj::build_ring_plateau(in, eta, em, had);
+          zvj::build_ring_plateau(in, std::min(eta + 1, kNEta - 1), em, had);
+          break;
+      }
+      send(plan(in), random_gap());
+    }
+  }
+
+  void seam() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = event % 3 ? quiet_event() : blank();
+      const uint32_t em = uniform(rng_, 5, 80);
+      const uint32_t had = uniform(rng_, 0, 60);
+      const int eta = random_eta();
+      switch (event % 5) {
+        case 0:
+          zvj::build_seam_pair(in, eta, em, had);
+          break;
+        case 1:
+          zvj::build_seam_seeds(in, eta, em, had);
+          break;
+        case 2:
+          zvj::build_seed_column(in, eta, em, had);
+          break;
+        case 3:
+          rectangle(in, eta, kNPhi - 1, 1, 3, em / 2, had / 2);
+          zvj::set_tower(in, eta, 0, em, had);
+          rectangle(in, std::min(eta + 2, kNEta - 1), kNPhi - 2, 2, 2, em, had);
+          break;
+        default:
+          zvj::set_tower(in, eta, 1, em, had);
+          zvj::set_tower(in, eta, kNPhi - 1, em, had);
+          zvj::set_tower(in, std::min(eta + 1, kNEta - 1), 0, em, had);
+          break;
+      }
+      send(plan(in), random_gap());
+    }
+  }
+
+  void eta_edge() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = event % 2 ? quiet_event() : blank();
+      const uint32_t em = uniform(rng_, 5, 100);
+      const uint32_t had = uniform(rng_, 0, 80);
+      const int phi = random_lane();
+      zvj::build_eta_edges(in, phi, em, had);
+      const int inner = static_cast<int>(uniform(rng_, 1, 4));
+      zvj::set_tower(in, inner, (phi + 9) % kNPhi, em + 1, had);
+      zvj::set_tower(in, kNEta - 1 - inner, (phi + 18) % kNPhi, em + 1, had);
+      if (event % 4 == 3) zvj::build_saturated(in, event % 8 == 3 ? 0 : kNEta - 1, random_lane(), true, false);
+      send(plan(in), random_gap());
+    }
+  }
+
+  void saturated() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = random_event();
+      if (event % 8 == 7) {
+        zvj::build_all_saturated(in);
+      } else {
+        const int count = static_cast<int>(uniform(rng_, 1, 6));
+        for (int k = 0; k < count; ++k) {
+          const uint32_t which = uniform(rng_, 3);
+          zvj::build_saturated(in, random_eta(), random_lane(), which != 1, which != 0);
+        }
+      }
+      send(plan(in), random_gap());
+    }
+  }
+
+  void crc_error() {
+    const int middle = options_.events / 2;
+    const int lane = random_lane();
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      if (event == middle) frame.faults[lane].crc_flip = static_cast<uint16_t>(1u << uniform(rng_, 16));
+      if (event == middle + 2) frame.faults[(lane + 1) % kNPhi].bad_trailer_marker = true;
+      if (event == middle + 4) {
+        frame.faults[(lane + 2) % kNPhi].drop_from = kTrailerSlot;
+        frame.faults[(lane + 2) % kNPhi].drop_count = 1;
+      }
+      send(frame, random_gap());
+    }
+  }
+
+  void dead_lane() {
+    const int lane = random_lane();
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      frame.faults[lane].silent = true;
+      send(frame, random_gap());
+    }
+  }
+
+  void slipped_lane() {
+    const int lane = random_lane();
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      frame.faults[lane].delay = 1;
+      send(frame, event % 4 == 3 ? random_gap() : 0);
+    }
+  }
+
+  void lost_valid() {
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      if (event % 2) {
+        LaneFault& rest = frame.faults[random_lane()];
+        rest.drop_from = static_cast<int>(uniform(rng_, 1, kNEta));
+        LaneFault& glitch = frame.faults[random_lane()];
+        glitch.drop_from = static_cast<int>(uniform(rng_, 1, kNEta));
+        glitch.drop_count = 1;
+        frame.faults[random_lane()].drop_from = event % 4 == 1 ? 1 : kNEta;
+      }
+      send(frame, random_gap());
+    }
+  }
+
+  void bx_mismatch() {
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      if (event % 2) {
+        const int count = static_cast<int>(uniform(rng_, 1, 5));
+        for (int k = 0; k < count; ++k) frame.faults[random_lane()].bx = frame.bx ^ uniform(rng_, 1, 0xFFF);
+        if (event % 6 == 5) frame.faults[random_lane()].bad_header_marker = true;
+      }
+      send(frame, random_gap());
+    }
+  }
+
+  void bx_split() {
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      switch (event % 5) {
+        case 1:
+          for (int lane = 0; lane < kNPhi; ++lane) frame.faults[lane].bx = lane < kNPhi / 2 ? 6 : 12;
+          break;
+        case 2:
+          for (int lane = 0; lane < kNPhi; ++lane) frame.faults[lane].bx = lane % 2 ? 12 : 6;
+          break;
+        case 3:
+          for (int lane = 0; lane < kNPhi; ++lane) frame.faults[lane].bx = (lane % 3) * 0x111 + 5;
+          break;
+        case 4:
+          // Exactly half the lanes carry a header and no frame may open.
+          if (event % 10 == 4)
+            for (int lane = 0; lane < kNPhi; lane += 2) frame.faults[lane].silent = true;
+          break;
+        default:
+          break;
+      }
+      send(frame, random_gap());
+    }
+  }
+
+  void link_chaos() {
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      const uint32_t count = uniform(rng_, 2) ? uniform(rng_, 1, 4) : 0;
+      for (uint32_t k = 0; k < count; ++k) {
+        LaneFault& fault = frame.faults[random_lane()];
+        switch (uniform(rng_, 8)) {
+          case 0:
+            fault.silent = true;
+            break;
+          case 1:
+            fault.delay = uniform(rng_, 2) ? 1 : -1;
+            break;
+          case 2:
+            fault.drop_from = static_cast<int>(uniform(rng_, 0, kTrailerSlot));
+            break;
+          case 3:
+            fault.drop_from = static_cast<int>(uniform(rng_, 0, kTrailerSlot));
+            fault.drop_count = static_cast<int>(uniform(rng_, 1, 3));
+            break;
+          case 4:
+            fault.bad_header_marker = true;
+            break;
+          case 5:
+            fault.bad_trailer_marker = true;
+            break;
+          case 6:
+            fault.crc_flip = static_cast<uint16_t>(uniform(rng_, 1, 0xFFFF));
+            break;
+          default:
+            fault.bx = frame.bx ^ (1u << uniform(rng_, 12));
+            break;
+        }
+      }
+      send(frame, std::max<uint64_t>(random_gap(), 1));
+    }
+  }
+
+  // Empty events with one dead lane and one lane failing its CRC, played in
+  // chunks so the traffic store stays small. 65,540 events take the per-lane
+  // counters past saturation.
+  void counter_saturation() {
+    const int dead = random_lane();
+    const int broken = (dead + 1) % kNPhi;
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(blank());
+      frame.faults[dead].silent = true;
+      frame.faults[broken].crc_flip = 0x0100;
+      send(frame, event % 64 == 63 ? random_gap() : 0);
+      if (event % 1024 == 1023) bench_.run_to(cursor_);
+    }
+  }
+
+  // L1As well after their frames left, on events past the first eight and
+  // less than 100 frames old, at least 40 cycles apart. Some repeat a BX ID
+  // and some ask for one that was never sent (BX IDs stop at 3563).
+  void l1a_readout() {
+    std::vector<std::pair<uint64_t, uint32_t>> sent;  // trailer cycle, BX ID
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      const uint64_t start = send(frame, random_gap());
+      sent.push_back({start + kTrailerSlot, frame.bx});
+    }
+    bench_.daq_ready_percent(75);
+    uint64_t next = 0;
+    std::vector<uint32_t> asked;
+    for (size_t event = 8; event < sent.size(); ++event) {
+      if (uniform(rng_, 3) == 0) continue;
+      uint64_t cycle = std::max(next, sent[event].first + kFrameBeats + 42 + uniform(rng_, 100, 400));
+      uint32_t bx = sent[event].second;
+      const uint32_t kind = uniform(rng_, 10);
+      if (kind == 0 && !asked.empty()) bx = asked[uniform(rng_, static_cast<uint32_t>(asked.size()))];
+      if (kind == 1) bx = uniform(rng_, 3564, 4095);
+      bench_.l1a(cycle, bx);
+      asked.push_back(bx);
+      next = cycle + 40;
+    }
+  }
+
+  void gaps() {
+    for (int event = 0; event < options_.events; ++event) {
+      const uint64_t gap = random_gap();
+      if (gap > 2) {
+        for (int k = 0; k < 4; ++k) bench_.traffic().garbage(cursor_ + 1, gap - 2, random_lane());
+        const uint64_t cycle = cursor_ + 1 + uniform(rng_, static_cast<uint32_t>(gap - 2));
+        for (int lane = 0; lane < kNPhi / 2; ++lane)
+          bench_.traffic().set(cycle, (lane * 2 + event % 2) % kNPhi, true, header_word(bx_));
+      }
+      // Every ninth frame starts in the trailer slot of the one before. It
+      // must not open there, so it is lost and the earlier trailers fail.
+      if (event % 9 == 8)
+        send_at(plan(random_event()), cursor_ - 1);
+      else
+        send(plan(random_event()), gap);
+    }
+  }
+
+  void thresholds() {
+    for (int event = 0; event < options_.events; ++event) {
+      const uint64_t start = send(plan(random_event()), event % 5 == 4 ? random_gap() : 0);
+      const uint64_t write = start + uniform(rng_, 1, kSlots);
+      bench_.apb_write(write, reg::kJetSeed, uniform(rng_, 0, 60));
+      bench_.apb_write(write, reg::kEgSeed, uniform(rng_, 0, 40));
+      bench_.apb_write(write, reg::kTauSeed, uniform(rng_, 0, 60));
+      bench_.apb_write(write, reg::kPuThreshold, uniform(rng_, 0, 40));
+      bench_.apb_write(write, reg::kMetThreshold, uniform(rng_, 0, 20));
+      bench_.apb_write(write, reg::kHtThreshold, uniform(rng_, 0, 300), event % 3 ? 0xF : 0x1);
+
+      // Now and then ENABLE is cleared for a few cycles. The next frame is
+      // dropped when this covers its header.
+      if (event % 7 == 6) {
+        const uint64_t clear = start + kSlots - uniform(rng_, 0, 3);
+        bench_.apb_write(clear, reg::kCtrl, 0);
+        bench_.apb_write(clear + uniform(rng_, 0, 2), reg::kCtrl, 1);
+      }
+    }
+  }
+
+  void reset() {
+    const int third = std::max(options_.events / 3, 2);
+
+    // Reset while one frame leaves and the next is in flight
+    uint64_t start = 0;
+    for (int event = 0; event < third; ++event) start = send(plan(random_event()));
+    uint64_t begin = start + 39;
+    bench_.reset_at(begin, 4);
+    bench_.apb_write(begin + 3, reg::kJetSeed, uniform(rng_, 5, 40));
+    send_at(plan(random_event()), begin + 4);
+    for (int event = 1; event < third; ++event) send(plan(random_event()), random_gap());
+
+    // Long reset in an idle gap, read in the first cycle after it. An L1A in
+    // the reset is ignored, and one after it finds the ring empty.
+    begin = cursor_ + 20;
+    bench_.reset_at(begin, 30);
+    bench_.apb_read(begin + 29, reg::kJetSeed);
+    bench_.l1a(begin + 10, bx_);
+    bench_.l1a(begin + 40, bx_);
+    send_at(plan(random_event()), begin + 30);
+    for (int event = 1; event < third; ++event) send(plan(random_event()), random_gap());
+
+    settle();
+    bench_.audit();
+    cursor_ = bench_.cycle();
+
+    // One-cycle reset early in a frame
+    start = send(plan(random_event()));
+    bench_.reset_at(start + 5, 1);
+    send_at(plan(random_event()), start + 6);
+    for (int event = 1; event < third; ++event) send(plan(random_event()), random_gap());
+  }
+
+  void load_random_tables() {
+    settle();
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
+    for (int eta = 0; eta < kNEta; ++eta)
+      bench_.apb_write(0, reg::kGain + 4 * eta, uniform(rng_, 0x200, 0x800) | (uniform(rng_, 0x200, 0x800) << 16));
+    for (int word = 0; word < 2 * kNPhi; ++word) {
+      uint32_t mask = 0;
+      for (int k = 0; k < 2; ++k) mask |= 1u << uniform(rng_, 32);
+      if (32 * (word % 2) < kNEta) bench_.apb_write(0, reg::kTowerMask + 4 * word, mask);
+    }
+    for (int index = 0; index < 128; ++index) {
+      bench_.apb_write(0, reg::kEgIsoLut + 4 * index, uniform(rng_, 0, 200));
+      bench_.apb_write(0, reg::kTauIsoLut + 4 * index, uniform(rng_, 0, 400));
+    }
+    bench_.apb_write(0, reg::kCtrl, 1);
+    settle();
+  }
+
+  void tables() {
+    const int rounds = 3;
+    for (int round = 0; round < rounds; ++round) {
+      load_random_tables();
+      for (int event = 0; event < options_.events / rounds; ++event) send(plan(random_event()), random_gap());
+    }
+  }
+
+  void lane_enable() {
+    // A few lanes disabled while they misbehave
+    std::vector<int> off = {0, kNPhi - 1, random_lane()};
+    uint32_t words[3] = {0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF};
+    for (int lane : off) words[lane / 32] &= ~(1u << (lane % 32));
+    for (int word = 0; word < 3; ++word) bench_.apb_write(bench_.cycle(), reg::kLaneEnable + 4 * word, words[word]);
+    settle();
+    const int part = std::max(options_.events / 3, 1);
+    for (int event = 0; event < part; ++event) {
+      FramePlan frame = plan(random_event());
+      frame.faults[off[0]].silent = true;
+      frame.faults[off[1]].bx = frame.bx ^ 1;
+      frame.faults[off[2]].crc_flip = 0x8000;
+      send(frame, random_gap());
+    }
+
+    // Three lanes enabled, two of them show the header
+    settle();
+    const int first = random_lane();
+    const int second = (first + 7) % kNPhi;
+    const int third = (first + 13) % kNPhi;
+    for (int word = 0; word < 3; ++word) {
+      uint32_t value = 0;
+      for (int lane : {first, second, third})
+        if (lane / 32 == word) value |= 1u << (lane % 32);
+      bench_.apb_write(bench_.cycle(), reg::kLaneEnable + 4 * word, value);
+    }
+    settle();
+    for (int event = 0; event < part; ++event) {
+      FramePlan frame = plan(random_event());
+      for (int lane = 0; lane < kNPhi; ++lane)
+        if (lane != first && lane != second && lane != third && lane % 2) frame.faults[lane].silent = true;
+      frame.faults[event % 2 ? third : second].silent = true;
+      send(frame, random_gap());
+    }
+
+    // No lane enabled, no frame opens
+    settle();
+    for (int word = 0; word < 3; ++word) bench_.apb_write(bench_.cycle(), reg::kLaneEnable + 4 * word, 0);
+    settle();
+    for (int event = 0; event < 3; ++event) send(plan(random_event()), random_gap());
+    settle();
+    for (int word = 0; word < 3; ++word)
+      bench_.apb_write(bench_.cycle(), reg::kLaneEnable + 4 * word, 0xFFFFFFFF);
+    settle();
+    for (int event = 0; event < part; ++event) send(plan(random_event()), random_gap());
+  }
+
+  void latency() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = blank();
+      switch (event % 3) {
+        case 0:
+          break;
+        case 1:
+          in = random_event();
+          break;
+        default:
+          zvj::build_all_saturated(in);
+          break;
+      }
+      send(plan(in), random_gap());
+    }
+  }
+
+  void registers() {
+    const uint64_t now = bench_.cycle();
+
+    // Reset values of every named register and a few table words
+    for (uint32_t address = 0; address <= reg::kL1aLast; address += 4)
+      if (address != 0x03C) bench_.apb_read(now, address);
+    for (uint32_t address : {reg::kGain, reg::kGain + 4 * (kNEta - 1), reg::kTowerMask, reg::kEgIsoLut + 0x1FC,
+                             reg::kTauIsoLut, reg::kHdrErrCount + 4 * (kNPhi - 1)})
+      bench_.apb_read(now, address);
+
+    // Unmapped addresses and read-only registers
+    std::vector<uint32_t> unmapped = {0x03C, 0x060, 0x0FC, 0x3FC, 0x7FC, 0x9FC, 0xBFC};
+    unmapped.push_back(reg::kGain + 4 * kNEta);
+    unmapped.push_back(reg::kTowerMask + 8 * kNPhi);
+    unmapped.push_back(reg::kHdrErrCount + 4 * kNPhi);
+    unmapped.push_back(reg::kTrlErrCount + 4 * kNPhi);
+    for (uint32_t address : unmapped) {
+      bench_.apb_write(now, address, 0xFFFFFFFF);
+      bench_.apb_read(now, address);
+    }
+    for (uint32_t address : {reg::kId, reg::kStatus, reg::kEventCount, reg::kL1aReceived, reg::kHdrErrCount,
+                             reg::kTrlErrCount + 4}) {
+      bench_.apb_write(now, address, 0x12345678);
+      bench_.apb_read(now, address);
+    }
+
+    // Read back of writable registers with random strobes
+    std::vector<uint32_t> writable = {reg::kJetSeed,      reg::kEgSeed,      reg::kTauSeed,
+                                      reg::kPuThreshold,  reg::kMetThreshold, reg::kHtThreshold,
+                                      reg::kLaneEnable,   reg::kLaneEnable + 4, reg::kLaneEnable + 8};
+    for (int k = 0; k < 16; ++k) {
+      writable.push_back(reg::kGain + 4 * uniform(rng_, kNEta));
+      writable.push_back(reg::kTowerMask + 8 * uniform(rng_, kNPhi));
+      writable.push_back(reg::kEgIsoLut + 4 * uniform(rng_, 128));
+      writable.push_back(reg::kTauIsoLut + 4 * uniform(rng_, 128));
+    }
+    for (uint32_t address : writable) {
+      bench_.apb_write(now, address, static_cast<uint32_t>(rng_()), uniform(rng_, 16));
+      bench_.apb_read(now, address);
+    }
+
+    // BUSY_THRESHOLD must stay below the 12 derandomizer entries to keep o_busy
+    // and BUSY_CYCLES at zero.
+    bench_.apb_write(now, reg::kBusyThreshold, 0xFFFFFFFB);
+    bench_.apb_read(now, reg::kBusyThreshold);
+    settle();
+
+    // Back to working values before traffic
+    for (uint32_t address : writable) bench_.apb_write(bench_.cycle(), address, 0);
+    const std::vector<std::pair<uint32_t, uint32_t>> working = {
+        {reg::kJetSeed, 10}, {reg::kEgSeed, 4},  {reg::kTauSeed, 8},       {reg::kPuThreshold, 8},
+        {reg::kMetThreshold, 1}, {reg::kHtThreshold, 40}, {reg::kBusyThreshold, 3}};
+    for (const auto& value : working) bench_.apb_write(bench_.cycle(), value.first, value.second);
+    for (int word = 0; word < 3; ++word)
+      bench_.apb_write(bench_.cycle(), reg::kLaneEnable + 4 * word, 0xFFFFFFFF);
+    for (int eta = 0; eta < kNEta; ++eta) bench_.apb_write(bench_.cycle(), reg::kGain + 4 * eta, 0x04000400);
+    for (int index = 0; index < 128; ++index) {
+      bench_.apb_write(bench_.cycle(), reg::kEgIsoLut + 4 * index, 0xFFFF);
+      bench_.apb_write(bench_.cycle(), reg::kTauIsoLut + 4 * index, 0xFFFF);
+    }
+    settle();
+
+    // Sticky bits and counter clear around link errors
+    for (int event = 0; event < 4; ++event) {
+      FramePlan frame = plan(random_event());
+      if (event == 1)
+        for (int lane = 0; lane < kNPhi; ++lane) frame.faults[lane].bx = lane < kNPhi / 2 ? 6 : 12;
+      if (event == 2) frame.faults[random_lane()].crc_flip = 1;
+      send(frame, random_gap());
+    }
+    settle();
+    bench_.apb_read(bench_.cycle(), reg::kSticky);
+    bench_.apb_write(bench_.cycle(), reg::kSticky, 1);
+    bench_.apb_read(bench_.cycle(), reg::kSticky);
+    bench_.apb_write(bench_.cycle(), reg::kSticky, 2, 0xE);
+    bench_.apb_read(bench_.cycle(), reg::kSticky);
+    bench_.apb_write(bench_.cycle(), reg::kSticky, 2);
+    bench_.apb_read(bench_.cycle(), reg::kSticky);
+    bench_.audit();
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 3);
+    bench_.audit();
+    cursor_ = std::max(cursor_, bench_.cycle());
+    for (int event = 0; event < 4; ++event) send(plan(random_event()), random_gap());
+  }
+
+ private:
+  static zvj::GenConfig config(double pileup, bool full) {
+    zvj::GenConfig result;
+    result.pileup = pileup;
+    result.full_occupancy = full;
+    return result;
+  }
+
+  Bench& bench_;
+  const Options& options_;
+  Rng rng_;
+  zvj::Generator generator_;
+  zvj::Generator quiet_;
+  uint64_t cursor_;
+  uint32_t bx_ = 0;
+};
+
+}  // namespace
+
+bool run_scenario(Bench& bench, const Options& options) {
+  Scenario scenario(bench, options);
+  const std::map<std::string, std::function<void()>> kScenarios = {
+      {"random", [&] { scenario.random_run(); }},
+      {"plateau", [&] { scenario.plateau(); }},
+      {"seam", [&] { scenario.seam(); }},
+      {"eta_edge", [&] { scenario.eta_edge(); }},
+      {"saturated", [&] { scenario.saturated(); }},
+      {"crc_error", [&] { scenario.crc_error(); }},
+      {"dead_lane", [&] { scenario.dead_lane(); }},
+      {"slipped_lane", [&] { scenario.slipped_lane(); }},
+      {"lost_valid", [&] { scenario.lost_valid(); }},
+      {"bx_mismatch", [&] { scenario.bx_mismatch(); }},
+      {"bx_split", [&] { scenario.bx_split(); }},
+      {"link_chaos", [&] { scenario.link_chaos(); }},
+      {"counter_saturation", [&] { scenario.counter_saturation(); }},
+      {"l1a_readout", [&] { scenario.l1a_readout(); }},
+      {"gaps", [&] { scenario.gaps(); }},
+      {"thresholds", [&] { scenario.thresholds(); }},
+      {"reset", [&] { scenario.reset(); }},
+      {"tables", [&] { scenario.tables(); }},
+      {"lane_enable", [&] { scenario.lane_enable(); }},
+      {"latency", [&] { scenario.latency(); }},
+      {"registers", [&] { scenario.registers(); }},
+  };
+  const auto found = kScenarios.find(options.scenario);
+  if (found == kScenarios.end()) {
+    std::cerr << "zvj_sim: unknown scenario '" << options.scenario << "'\n";
+    return false;
+  }
+  found->second();
+  return true;
+}
+
+}  // namespace zvj_tb

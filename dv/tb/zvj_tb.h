@@ -1,0 +1,225 @@
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <optional>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "zvj_model.h"
+
+#ifndef ZVJ_N_ETA
+#define ZVJ_N_ETA 64
+#endif
+#ifndef ZVJ_N_PHI
+#define ZVJ_N_PHI 72
+#endif
+
+namespace zvj_tb {
+
+// GRID AND FRAME
+constexpr int kNEta = ZVJ_N_ETA;
+constexpr int kNPhi = ZVJ_N_PHI;
+constexpr int kSlots = kNEta + 2;
+constexpr int kTrailerSlot = kNEta + 1;
+constexpr uint32_t kHeaderMarker = 0xBC;
+constexpr uint32_t kTrailerMarker = 0x7C;
+constexpr int kFrameBeats = 5;
+constexpr int kSpecLatency = 42;  // trailer slot to last beat
+constexpr int kLatencyLimit = 48;
+constexpr uint32_t kDerandomizerEntries = 12;
+
+using Rng = std::mt19937_64;
+
+inline uint32_t uniform(Rng& rng, uint32_t n) { return n ? static_cast<uint32_t>(rng() % n) : 0; }
+inline uint32_t uniform(Rng& rng, uint32_t lo, uint32_t hi) { return lo + uniform(rng, hi - lo + 1); }
+
+// LANE WORDS
+uint16_t crc16_word(uint16_t crc, uint32_t word);
+uint32_t header_word(uint32_t bx, uint32_t reserved = 0);
+
+// Raw tower words of one event, index phi * kNEta + eta, as in zvj::EventIn.
+using Towers = std::vector<uint32_t>;
+
+struct LaneFault {
+  bool silent = false;        // valid low for the whole frame
+  int delay = 0;              // cycles late
+  int drop_from = -1;         // first slot with valid low
+  int drop_count = 0;         // slots with valid low, 0 for the rest of the frame
+  bool bad_header_marker = false;
+  bool bad_trailer_marker = false;
+  uint16_t crc_flip = 0;
+  std::optional<uint32_t> bx;  // header BX ID other than the frame BX ID
+};
+
+struct FramePlan {
+  Towers towers;
+  uint32_t bx = 0;
+  std::map<int, LaneFault> faults;  // by lane
+  bool random_reserved = false;     // fill ignored bits of header and tower words
+};
+
+// Cycle-by-cycle lane inputs. Idle cycles drive valid low and random data
+// whose top byte is never the header marker.
+class Traffic {
+ public:
+  explicit Traffic(uint64_t seed) : rng_(seed) {}
+  uint64_t length() const { return base_ + valid_.size() / kNPhi; }
+  void extend(uint64_t cycles);
+  void release(uint64_t cycle);  // forget the cycles before this one
+  void set(uint64_t cycle, int lane, bool valid, uint32_t data);
+  bool valid(uint64_t cycle, int lane) const;
+  uint32_t data(uint64_t cycle, int lane) const;
+
+  // Places a frame with slot 0 at start and returns the cycle after slot 65.
+  uint64_t place(const FramePlan& plan, uint64_t start);
+
+  // Drives idle words with valid high and a marker other than 0xBC.
+  void garbage(uint64_t start, uint64_t cycles, int lane);
+
+ private:
+  Rng rng_;
+  uint64_t base_ = 0;
+  std::vector<uint8_t> valid_;
+  std::vector<uint32_t> data_;
+};
+
+// REGISTER MAP
+namespace reg {
+constexpr uint32_t kId = 0x000;
+constexpr uint32_t kCtrl = 0x004;
+constexpr uint32_t kStatus = 0x008;
+constexpr uint32_t kSticky = 0x00C;
+constexpr uint32_t kJetSeed = 0x010;
+constexpr uint32_t kEgSeed = 0x014;
+constexpr uint32_t kTauSeed = 0x018;
+constexpr uint32_t kPuThreshold = 0x01C;
+constexpr uint32_t kMetThreshold = 0x020;
+constexpr uint32_t kHtThreshold = 0x024;
+constexpr uint32_t kBusyThreshold = 0x028;
+constexpr uint32_t kEventCount = 0x02C;
+constexpr uint32_t kLaneEnable = 0x030;
+constexpr uint32_t kL1aReceived = 0x040;
+constexpr uint32_t kL1aLast = 0x05C;  // BUSY_CYCLES
+constexpr uint32_t kGain = 0x100;
+constexpr uint32_t kTowerMask = 0x400;
+constexpr uint32_t kHdrErrCount = 0x800;
+constexpr uint32_t kTrlErrCount = 0xA00;
+constexpr uint32_t kEgIsoLut = 0xC00;
+constexpr uint32_t kTauIsoLut = 0xE00;
+constexpr uint32_t kIdValue = 0x5A564A01;
+}  // namespace reg
+
+bool register_address(const std::string& name, uint32_t& address, int& table_words);
+std::string register_name(uint32_t address);
+
+// Expected outcome of one APB transfer. Unknown parts are not checked.
+struct ApbExpect {
+  std::optional<uint32_t> rdata;
+  std::optional<bool> slverr;
+};
+
+struct LinkEvent;
+
+// Register file as the specification defines it, updated at the edges where
+// transfers complete. Counters follow the link model.
+class RegModel {
+ public:
+  RegModel() { reset(); }
+  void reset();
+  ApbExpect expect(bool write, uint32_t address) const;
+  void write(uint32_t address, uint32_t data, uint32_t strb);
+  void count_event(const LinkEvent& event);
+  void count_open();
+
+  bool enable() const { return ctrl_ & 1; }
+  bool lane_enabled(int lane) const { return (lane_enable_[lane / 32] >> (lane % 32)) & 1; }
+  zvj::Thresholds thresholds() const;
+  zvj::Tables tables() const;
+
+  // Readout counters, L1A_RECEIVED to BUSY_CYCLES in address order
+  enum Readout { kReceived, kMatched, kUnmatched, kDuplicate, kTooOld, kOverflow, kRecordsSent, kBusyCycles };
+  void count_readout(Readout counter) { readout_[counter] = std::min<uint64_t>(readout_[counter] + 1, 0xFFFFFFFF); }
+  uint32_t readout(Readout counter) const { return static_cast<uint32_t>(readout_[counter]); }
+
+  uint32_t event_count() const { return event_count_; }
+  uint32_t busy_threshold() const { return busy_threshold_; }
+  uint32_t sticky() const { return sticky_; }
+  uint32_t hdr_err(int lane) const { return hdr_err_[lane]; }
+  uint32_t trl_err(int lane) const { return trl_err_[lane]; }
+
+ private:
+  std::optional<uint32_t> read_value(uint32_t address, bool& mapped, bool& read_only) const;
+  void clear_counters();
+
+  uint32_t ctrl_ = 0, sticky_ = 0, busy_threshold_ = 0;
+  uint32_t jet_seed_ = 0, eg_seed_ = 0, tau_seed_ = 0, pu_threshold_ = 0;
+  uint32_t met_threshold_ = 0, ht_threshold_ = 0;
+  uint32_t event_count_ = 0;
+  std::array<uint64_t, 8> readout_{};
+  std::array<uint32_t, 3> lane_enable_{};
+  std::vector<uint32_t> gain_, tower_mask_, hdr_err_, trl_err_;
+  std::array<uint32_t, 128> eg_iso_{}, tau_iso_{};
+};
+
+// LINK MODEL
+// Applies the frame rules to the words seen at the lane inputs and hands each
+// closed frame to the reference model.
+struct LinkEvent {
+  zvj::EventIn in;
+  uint64_t open_cycle = 0;
+  uint64_t trailer_cycle = 0;
+};
+
+class LinkModel {
+ public:
+  void reset() { open_ = false; evnum_ = 0; }
+  bool open() const { return open_; }
+
+  // One cycle, before the edge that ends it. Returns true when a frame closes.
+  bool step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegModel& regs, LinkEvent& closed);
+
+ private:
+  bool open_ = false;
+  int slot_ = 0;
+  uint32_t evnum_ = 0;
+  LinkEvent event_;
+  std::vector<uint16_t> crc_;
+};
+
+// FRAME CHECKS
+enum class Group { kHeader, kJet, kEg, kTau, kSums, kUnused };
+constexpr int kGroups = 6;
+const char* group_name(Group group);
+
+struct KnownIssues {
+  std::set<Group> fields;
+  bool load(const std::string& path);
+};
+
+using Frame = std::array<uint64_t, 20>;
+
+// Returns the groups that differ and a description of the first differing
+// object outside the known groups (or inside them when all are known).
+std::set<Group> compare_frames(const Frame& expected, const Frame& seen, const KnownIssues& known,
+                               std::string& first);
+
+// SIMULATION OPTIONS
+struct Options {
+  int events = 100;
+  double pileup = 140.0;  // interactions per crossing
+  uint64_t seed = 1;
+  bool compare = false;
+  bool full_occupancy = false;
+  bool latency_histogram = false;
+  std::string scenario = "random";
+  std::string known_issues;
+  std::vector<std::pair<std::string, std::string>> regs;
+};
+
+}  // namespace zvj_tb
