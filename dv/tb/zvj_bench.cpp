@@ -1,7 +1,9 @@
 #include "zvj_bench.h"
 
+#include <cmath>
 #include <cstdio>
 #include <fstream>
+#include <numeric>
 #include <iostream>
 #include <type_traits>
 
@@ -37,13 +39,31 @@ uint64_t word64(const VlWide<N>& signal, int word) {
 constexpr int kMaxReports = 5;
 constexpr int kApbTimeout = 16;
 constexpr int kDrainCycles = kLatencyLimit + 16;
-constexpr size_t kRingSlots = 128;
+constexpr uint64_t kRingSlots = 128;
+constexpr uint64_t kRingRefused = 8;
 constexpr uint64_t kRingAge = 8448;
+constexpr uint64_t kMatchCycles = 2;
+constexpr size_t kRecentL1as = 16;
+constexpr double kEtStep = 0.125;  // GeV per MET and MHT step
+constexpr double kAccuracyFloor = 0.25;
+constexpr double kAccuracyShare = 0.002;
+
+double unit_draw(Rng& rng) { return static_cast<double>(rng() >> 11) * 0x1.0p-53; }
+
+// Crossing phase of generated L1As, four cycles after the last frame beat of
+// a frame that starts a crossing, so ring boundaries never share its cycle.
+constexpr uint64_t kL1aPhase = (kTrailerSlot + kSpecLatency + 4) % kCrossingCycles;
 
 }  // namespace
 
 Bench::Bench(const Options& options, VerilatedContext* context)
-    : options_(options), context_(context), dut_(new Vzvj_top(context)), traffic_(options.seed ^ 0x5A5A) {
+    : options_(options),
+      context_(context),
+      dut_(new Vzvj_top(context)),
+      traffic_(options.seed ^ 0x5A5A),
+      upstream_rng_(options.seed * 31 + 11),
+      sink_rng_(options.seed * 17 + 3) {
+  if (options.daq_stall_burst) burst_start_ = uniform(sink_rng_, static_cast<uint32_t>(options.daq_stall_burst));
   if (!options.known_issues.empty() && !known_.load(options.known_issues)) {
     std::cerr << "zvj_sim: cannot read " << options.known_issues << "\n";
     std::exit(2);
@@ -118,7 +138,8 @@ void Bench::settle() {
   const uint64_t limit = traffic_.length() + 100000;
   while (cycle_ < limit) {
     const bool played = cycle_ >= traffic_.length() && !link_.open() && !in_reset(cycle_);
-    const bool drained = expected_.empty() && beat_ < 0 && records_.empty() && l1a_.empty();
+    const bool drained =
+        expected_.empty() && beat_ < 0 && records_.empty() && pending_.empty() && l1a_.empty() && upstream_done();
     const bool quiet = apb_queue_.empty() && apb_state_ == ApbState::kIdle;
     if (played && drained && quiet) break;
     tick();
@@ -154,10 +175,15 @@ void Bench::tick() {
     put(dut_->i_lane_valid, lane, 1, traffic_.valid(cycle, lane));
     put(dut_->i_lane_data, 24 * lane, 24, traffic_.data(cycle, lane));
   }
-  const bool l1a = !l1a_.empty() && l1a_.front().first == cycle;
-  dut_->i_l1a_valid = l1a;
-  dut_->i_l1a_bx = l1a ? l1a_.front().second : 0;
-  const bool ready = uniform(daq_rng_, 100) < static_cast<uint32_t>(ready_percent_);
+  std::optional<uint32_t> l1a_bx;
+  if (!l1a_.empty() && l1a_.front().first == cycle)
+    l1a_bx = l1a_.front().second;
+  else
+    l1a_bx = upstream_l1a(cycle);
+  if (l1a_bx) last_l1a_ = cycle;
+  dut_->i_l1a_valid = l1a_bx.has_value();
+  dut_->i_l1a_bx = l1a_bx.value_or(0);
+  const bool ready = daq_ready();
   dut_->i_daq_tready = ready;
   drive_apb();
   dut_->i_clk = 0;
@@ -166,11 +192,10 @@ void Bench::tick() {
   // Outputs of this cycle, then the models up to the closing edge
   monitor(rst_n);
   monitor_daq(rst_n, ready);
-  if (l1a) {
-    if (rst_n) accept_l1a(l1a_.front().second);
-    l1a_.pop_front();
-  }
-  while (!l1a_.empty() && l1a_.front().first < cycle) l1a_.pop_front();
+  if (rst_n && l1a_bx) accept_l1a(*l1a_bx);
+  if (rst_n) decide_l1a();
+  while (!l1a_.empty() && l1a_.front().first <= cycle) l1a_.pop_front();
+  follow_busy(rst_n);
   std::optional<ApbOp> completed;
   sample_apb(rst_n, completed);
   LinkEvent closed;
@@ -179,6 +204,7 @@ void Bench::tick() {
     entry.event = closed;
     entry.out = zvj::run_event(closed.in);
     tally(entry);
+    event_crossings_[closed.open_cycle / kCrossingCycles] = closed.in.bx;
     expected_.push_back(std::move(entry));
   }
   if (completed && completed->write) regs_.write(completed->address, completed->data, completed->strb);
@@ -187,7 +213,10 @@ void Bench::tick() {
     expected_.clear();
     beat_ = -1;
     ring_.clear();
+    ring_written_ = 0;
+    pending_.clear();
     records_.clear();
+    l1a_since_reset_ = 0;
     record_word_ = 0;
     daq_stalled_ = false;
   }
@@ -211,7 +240,13 @@ void Bench::tick() {
   }
   was_reset_ = !rst_n;
   ++cycle_;
-  if (cycle_ % 4096 == 0) traffic_.release(cycle_ - 1);
+  if (cycle_ % 4096 == 0) {
+    traffic_.release(cycle_ - 1);
+    const uint64_t crossing = cycle_ / kCrossingCycles;
+    const uint64_t keep = static_cast<uint64_t>(options_.l1a_latency) + kOrbitCrossings;
+    while (!event_crossings_.empty() && event_crossings_.begin()->first + keep < crossing)
+      event_crossings_.erase(event_crossings_.begin());
+  }
 }
 
 // APB MASTER
@@ -297,6 +332,7 @@ void Bench::monitor(bool rst_n) {
   if (first) {
     if (beat_ >= 0) fail_interface("o_gt_first inside a frame");
     beat_ = 0;
+    frame_first_beat_ = cycle_;
   } else if (beat_ < 0) {
     fail_interface("o_gt_valid without o_gt_first");
     return;
@@ -325,8 +361,12 @@ void Bench::frame_done() {
   }
   const Expected entry = std::move(expected_.front());
   expected_.pop_front();
-  ring_.push_back({entry.event.in.evnum, entry.event.in.bx, entry.event.in.bx_split, cycle_, false, entry.out.frame});
-  if (ring_.size() > kRingSlots) ring_.pop_front();
+  for (RingFrame& older : ring_)
+    if (older.bx == entry.event.in.bx) older.hidden_from = std::min(older.hidden_from, cycle_ + 1);
+  ring_.push_back({ring_written_++, entry.event.in.evnum, entry.event.in.bx, entry.event.in.bx_split,
+                   frame_first_beat_, cycle_, UINT64_MAX, false, entry.out.frame});
+  if (ring_.size() > kRingSlots + 2) ring_.pop_front();
+  check_accuracy(entry);
   const int latency = static_cast<int>(cycle_ - entry.event.trailer_cycle);
   ++latency_[latency];
   if (first_latency_ < 0) first_latency_ = latency;
@@ -356,32 +396,164 @@ void Bench::frame_done() {
   std::cout << "\n";
 }
 
-// READOUT
+// UPSTREAM TRIGGER
 
-// Matching follows the ring as the frames left. Tests keep every L1A away
-// from the eight oldest slots, and that outcome is not modelled.
+// One L1A per crossing at most, on the crossing's phase cycle. After o_busy
+// rises the upstream may still send L1As in the next busy_reaction crossings,
+// then sends none until it sees o_busy low.
+std::optional<uint32_t> Bench::upstream_l1a(uint64_t cycle) {
+  const bool generating = options_.l1a_rate > 0 || options_.l1a_own_rate > 0 || options_.l1a_repeat > 0;
+  if (!generating || cycle % kCrossingCycles != kL1aPhase) return std::nullopt;
+  if (upstream_busy_) ++crossings_since_busy_;
+
+  const uint64_t crossing = cycle / kCrossingCycles;
+  const uint64_t latency = static_cast<uint64_t>(options_.l1a_latency);
+  if (crossing < latency || upstream_done()) return std::nullopt;
+  uint64_t target = crossing - latency;
+  const double own_rate = options_.l1a_own_rate < 0 ? options_.l1a_rate : options_.l1a_own_rate;
+  if (!asked_.empty() && unit_draw(upstream_rng_) < options_.l1a_repeat) {
+    target = asked_[uniform(upstream_rng_, static_cast<uint32_t>(asked_.size()))];
+  } else {
+    const double rate = event_crossings_.count(target) ? own_rate : options_.l1a_rate;
+    if (unit_draw(upstream_rng_) >= rate) return std::nullopt;
+  }
+
+  // Scheduled L1As keep their cycles
+  if (cycle < last_l1a_ + kCrossingCycles || (!l1a_.empty() && l1a_.front().first < cycle + kCrossingCycles))
+    return std::nullopt;
+  if (upstream_busy_ && crossings_since_busy_ > options_.busy_reaction) {
+    ++withheld_l1as_;
+    return std::nullopt;
+  }
+
+  asked_.push_back(target);
+  if (asked_.size() > kRecentL1as) asked_.pop_front();
+  const auto own = event_crossings_.find(target);
+  if (own != event_crossings_.end()) {
+    ++own_l1as_;
+    return own->second;
+  }
+  return static_cast<uint32_t>(target % kOrbitCrossings);
+}
+
+bool Bench::upstream_done() const {
+  const bool generating = options_.l1a_rate > 0 || options_.l1a_own_rate > 0 || options_.l1a_repeat > 0;
+  if (!generating) return true;
+  const uint64_t last = traffic_.placed_end() / kCrossingCycles + 1;
+  return cycle_ / kCrossingCycles > last + static_cast<uint64_t>(options_.l1a_latency);
+}
+
+bool Bench::daq_ready() {
+  if (options_.daq_stall_burst) {
+    if (cycle_ == burst_start_) {
+      burst_end_ = cycle_ + options_.daq_stall_burst;
+      const uint32_t burst = static_cast<uint32_t>(options_.daq_stall_burst);
+      burst_start_ = burst_end_ + uniform(sink_rng_, burst, 3 * burst);
+    }
+    if (cycle_ < burst_end_) return false;
+  }
+  if (options_.daq_stall >= 0) return unit_draw(sink_rng_) >= options_.daq_stall;
+  return uniform(daq_rng_, 100) < static_cast<uint32_t>(ready_percent_);
+}
+
+// READOUT MODEL
+
+// The ring is judged in the L1A cycle and the derandomizer two cycles later,
+// when the match completes.
 void Bench::accept_l1a(uint32_t bx) {
+  const uint64_t now = cycle_;
   regs_.count_readout(RegModel::kReceived);
-  RingEntry* match = nullptr;
-  for (RingEntry& entry : ring_)
-    if (entry.bx == bx && !entry.bx_split && cycle_ - entry.written < kRingAge) match = &entry;
-  if (!match) {
-    regs_.count_readout(RegModel::kUnmatched);
-    return;
-  }
-  if (match->accepted) {
-    regs_.count_readout(RegModel::kDuplicate);
-    return;
-  }
-  match->accepted = true;
-  regs_.count_readout(RegModel::kMatched);
+  ++l1a_since_reset_;
 
-  std::array<uint64_t, 21> record{};
-  record[0] = match->evnum | (uint64_t{match->bx} << 24) |
-              (uint64_t{regs_.readout(RegModel::kReceived) & 0xFFF} << 36) | (((match->frame[0] >> 40) & 0xFF) << 48) |
-              (uint64_t{0x5A} << 56);
-  for (int word = 0; word < 20; ++word) record[word + 1] = match->frame[word];
-  records_.push_back(record);
+  // Next slot to be written, or the one being written
+  uint64_t writing = ring_written_;
+  if (!ring_.empty() && ring_.back().last_beat >= now) --writing;
+  const bool frame_leaving = beat_ >= 0 && frame_first_beat_ < now;
+
+  const RingFrame* match = nullptr;
+  for (auto entry = ring_.rbegin(); entry != ring_.rend(); ++entry) {
+    const bool visible = entry->last_beat < now && now <= entry->last_beat + kRingAge && now < entry->hidden_from;
+    bool overwritten = false;
+    if (entry->sequence + kRingSlots < ring_written_) {
+      overwritten = true;
+    } else if (entry->sequence + kRingSlots == ring_written_) {
+      overwritten = frame_leaving;
+    }
+    if (entry->bx == bx && !entry->bx_split && visible && !overwritten) {
+      match = &*entry;
+      break;
+    }
+  }
+
+  if (!match) {
+    ++outcomes_[kUnmatched];
+    regs_.count_readout(RegModel::kUnmatched);
+  } else if (match->sequence + kRingSlots - kRingRefused < writing) {
+    ++outcomes_[kTooOld];
+    regs_.count_readout(RegModel::kTooOld);
+  } else if (match->accepted) {
+    ++outcomes_[kDuplicate];
+    regs_.count_readout(RegModel::kDuplicate);
+  } else {
+    pending_.push_back({now, match->sequence, l1a_since_reset_});
+  }
+}
+
+void Bench::decide_l1a() {
+  while (!pending_.empty() && pending_.front().cycle + kMatchCycles <= cycle_) {
+    const PendingL1a l1a = pending_.front();
+    pending_.pop_front();
+    RingFrame* frame = nullptr;
+    for (RingFrame& entry : ring_)
+      if (entry.sequence == l1a.sequence) frame = &entry;
+    if (!frame) {
+      fail_interface("bench lost the ring frame of a matched L1A");
+      continue;
+    }
+    if (records_.size() >= kDerandomizerEntries) {
+      ++outcomes_[kOverflow];
+      regs_.count_readout(RegModel::kOverflow);
+      regs_.set_overflow();
+      const bool generated = options_.l1a_rate > 0 || options_.l1a_own_rate > 0 || options_.l1a_repeat > 0;
+      if (generated && static_cast<uint32_t>(options_.busy_reaction) <= regs_.busy_threshold() &&
+          obedient_overflows_++ == 0)
+        fail_interface("derandomizer overflow although the upstream obeys o_busy");
+      continue;
+    }
+    frame->accepted = true;
+    ++outcomes_[kMatched];
+    regs_.count_readout(RegModel::kMatched);
+
+    Record record{};
+    record[0] = frame->evnum | (uint64_t{frame->bx} << 24) | (uint64_t{l1a.count & 0xFFF} << 36) |
+                (((frame->frame[0] >> 40) & 0xFF) << 48) | (uint64_t{0x5A} << 56);
+    for (int word = 0; word < 20; ++word) record[word + 1] = frame->frame[word];
+    records_.push_back(record);
+    peak_records_ = std::max(peak_records_, records_.size());
+  }
+}
+
+// o_busy follows the free count of the cycle before. STATUS.BUSY and
+// BUSY_CYCLES are judged only once it has been still for a few cycles.
+void Bench::follow_busy(bool rst_n) {
+  if (rst_n) {
+    upstream_busy_ = dut_->o_busy ? true : false;
+    if (!upstream_busy_) crossings_since_busy_ = 0;
+  }
+  const bool busy_now = rst_n && busy_expected_;
+  if (busy_now) {
+    ++busy_cycles_;
+    regs_.count_readout(RegModel::kBusyCycles);
+  }
+  if (rst_n) ++live_cycles_;
+
+  const uint32_t free = kDerandomizerEntries - static_cast<uint32_t>(records_.size());
+  const bool busy_next = rst_n && free <= regs_.busy_threshold();
+  if (busy_next != busy_expected_ || busy_now != busy_previous_) busy_changed_ = cycle_;
+  const bool still = cycle_ >= busy_changed_ + 3;
+  regs_.set_busy(still ? std::optional<bool>(busy_now) : std::nullopt, !still || busy_now);
+  busy_previous_ = busy_now;
+  busy_expected_ = busy_next;
 }
 
 void Bench::monitor_daq(bool rst_n, bool ready) {
@@ -389,17 +561,13 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
   const bool valid = dut_->o_daq_tvalid;
   const uint64_t data = dut_->o_daq_tdata;
   const bool last = dut_->o_daq_tlast;
-  // o_busy is judged only after the derandomizer and BUSY_THRESHOLD have been
-  // still for a few cycles, because its delay is not specified.
-  const bool busy = kDerandomizerEntries - records_.size() <= regs_.busy_threshold();
-  if (busy) regs_.count_readout(RegModel::kBusyCycles);
-  const uint32_t state = static_cast<uint32_t>(records_.size()) << 8 | regs_.busy_threshold();
-  busy_still_ = state == busy_state_ ? busy_still_ + 1 : 0;
-  busy_state_ = state;
-  if (records_.empty() && busy_still_ >= 4 && dut_->o_busy != busy) fail_interface(busy ? "o_busy low" : "o_busy high");
+  if ((dut_->o_busy != 0) != busy_expected_)
+    fail_interface(std::string("o_busy ") + (busy_expected_ ? "low" : "high") + " with " +
+                   std::to_string(records_.size()) + " records waiting");
 
   if (daq_stalled_ && (!valid || data != daq_held_data_ || last != daq_held_last_))
     fail_interface("DAQ word changes while TREADY is low");
+  if (!valid && record_word_ > 0 && !daq_stalled_) fail_interface("o_daq_tvalid drops inside a record");
   daq_stalled_ = valid && !ready;
   daq_held_data_ = data;
   daq_held_last_ = last;
@@ -409,9 +577,9 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
     fail_interface("DAQ word with no accepted L1A");
     return;
   }
-  const std::array<uint64_t, 21>& record = records_.front();
+  const Record& record = records_.front();
   if (data != record[record_word_] || last != (record_word_ == 20)) {
-    char text[128];
+    char text[160];
     std::snprintf(text, sizeof text, "DAQ record of event %llu word %d: expected 0x%016llx%s, seen 0x%016llx%s",
                   static_cast<unsigned long long>(record[0] & 0xFFFFFF), record_word_,
                   static_cast<unsigned long long>(record[record_word_]), record_word_ == 20 ? " last" : "",
@@ -423,6 +591,25 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
     record_word_ = 0;
     regs_.count_readout(RegModel::kRecordsSent);
   }
+}
+
+// MAGNITUDE ACCURACY
+
+void Bench::check_accuracy(const Expected& entry) {
+  const auto check = [&](Accuracy& accuracy, double exact) {
+    const double seen = kEtStep * static_cast<double>(zvj::get_frame_bits(frame_, accuracy.lsb, 25));
+    const double margin = kAccuracyFloor + kAccuracyShare * exact - std::fabs(seen - exact);
+    ++accuracy.events;
+    if (!accuracy.any || margin < accuracy.margin) {
+      accuracy = {accuracy.name, accuracy.lsb, accuracy.events, true, margin, entry.event.in.evnum, seen, exact};
+    }
+    if (margin >= 0) return;
+    if (accuracy_failures_++ < kMaxReports)
+      std::printf("zvj_sim: event %u: %s %.3f GeV, exact %.3f GeV, %.3f GeV beyond the limit\n",
+                  entry.event.in.evnum, accuracy.name, seen, exact, -margin);
+  };
+  check(met_, entry.out.sums.met_double);
+  check(mht_, entry.out.sums.mht_double);
 }
 
 // REPORT
@@ -457,11 +644,47 @@ int Bench::finish() {
   for (const char* name : {"events", "jets", "SAT", "LINK_ERROR", "BX_SPLIT", "LOST_VALID", "TRAILER", "header errors",
                            "trailer errors"})
     std::cout << " " << name << " " << flags_[name] << (std::string(name) == "trailer errors" ? "\n" : ",");
-  if (regs_.readout(RegModel::kReceived))
-    std::cout << "zvj_sim: L1As " << regs_.readout(RegModel::kReceived) << ", matched "
-              << regs_.readout(RegModel::kMatched) << ", unmatched " << regs_.readout(RegModel::kUnmatched)
-              << ", duplicate " << regs_.readout(RegModel::kDuplicate) << ", records sent "
-              << regs_.readout(RegModel::kRecordsSent) << "\n";
+  const uint64_t l1as = std::accumulate(outcomes_.begin(), outcomes_.end(), uint64_t{0});
+  if (options_.l1a_rate > 0 || options_.l1a_own_rate > 0 || options_.l1a_repeat > 0)
+    std::printf("zvj_sim: upstream: at most one L1A per crossing, trigger latency %d crossings; after o_busy rises "
+                "L1As go on for %d crossings, then stop until o_busy falls (no overflow when BUSY_THRESHOLD >= %d)\n",
+                options_.l1a_latency, options_.busy_reaction, options_.busy_reaction);
+  if (l1as) {
+    std::printf("zvj_sim: readout: %llu L1As (%llu for events of this node, %llu withheld for o_busy), matched %llu, "
+                "unmatched %llu, duplicate %llu, too old %llu, overflow %llu\n",
+                static_cast<unsigned long long>(l1as), static_cast<unsigned long long>(own_l1as_),
+                static_cast<unsigned long long>(withheld_l1as_), static_cast<unsigned long long>(outcomes_[kMatched]),
+                static_cast<unsigned long long>(outcomes_[kUnmatched]),
+                static_cast<unsigned long long>(outcomes_[kDuplicate]),
+                static_cast<unsigned long long>(outcomes_[kTooOld]),
+                static_cast<unsigned long long>(outcomes_[kOverflow]));
+    std::printf("zvj_sim: readout: %llu records, o_busy high %.2f %% of %llu cycles, derandomizer peak %zu of %u\n",
+                static_cast<unsigned long long>(outcomes_[kMatched] - records_.size()),
+                live_cycles_ ? 100.0 * static_cast<double>(busy_cycles_) / static_cast<double>(live_cycles_) : 0.0,
+                static_cast<unsigned long long>(live_cycles_), peak_records_, kDerandomizerEntries);
+  }
+  const std::map<std::string, uint64_t> reached = {
+      {"matched", outcomes_[kMatched]}, {"unmatched", outcomes_[kUnmatched]}, {"duplicate", outcomes_[kDuplicate]},
+      {"too_old", outcomes_[kTooOld]},  {"overflow", outcomes_[kOverflow]},   {"busy", busy_cycles_}};
+  for (const std::string& name : options_.required) {
+    const auto found = reached.find(name);
+    if (found == reached.end())
+      fail_interface("unknown outcome '" + name + "' in --require");
+    else if (found->second == 0)
+      fail_interface("the run never reached " + name);
+  }
+  if (!records_.empty() || !pending_.empty())
+    fail_interface(std::to_string(records_.size() + pending_.size()) + " matched L1As have no record at the end");
+  for (const Accuracy* accuracy : {&met_, &mht_}) {
+    if (!accuracy->any) {
+      std::printf("zvj_sim: %s accuracy: no events\n", accuracy->name);
+      continue;
+    }
+    std::printf("zvj_sim: %s accuracy: worst at event %u, %.3f GeV against %.3f GeV, margin %.3f GeV, over %llu events\n",
+                accuracy->name, accuracy->evnum, accuracy->seen, accuracy->exact, accuracy->margin,
+                static_cast<unsigned long long>(accuracy->events));
+  }
+  if (accuracy_failures_) std::cout << "zvj_sim: " << accuracy_failures_ << " accuracy failures\n";
   if (options_.latency_histogram)
     for (const auto& bin : latency_) std::cout << "zvj_sim: latency " << bin.first << ": " << bin.second << " events\n";
   for (Group group : known_.fields) {
@@ -474,7 +697,7 @@ int Bench::finish() {
   if (register_failures_) std::cout << "zvj_sim: " << register_failures_ << " register failures\n";
 
   std::cout << "zvj_sim: " << passed_ << " events passed, " << failed_ << " failed\n";
-  return (failed_ || interface_failures_ || register_failures_ || passed_ == 0) ? 1 : 0;
+  return (failed_ || interface_failures_ || register_failures_ || accuracy_failures_ || passed_ == 0) ? 1 : 0;
 }
 
 }  // namespace zvj_tb

@@ -43,15 +43,23 @@ class Bench {
 
   Traffic& traffic() { return traffic_; }
   uint64_t cycle() const { return cycle_; }
+  bool record_open() const { return record_word_ > 0; }
+  size_t records_waiting() const { return records_.size(); }
 
  private:
   void tick();
   void drive_apb();
   void sample_apb(bool rst_n, std::optional<ApbOp>& completed);
   void monitor(bool rst_n);
+  std::optional<uint32_t> upstream_l1a(uint64_t cycle);
+  bool upstream_done() const;
+  bool daq_ready();
   void accept_l1a(uint32_t bx);
+  void decide_l1a();
+  void follow_busy(bool rst_n);
   void monitor_daq(bool rst_n, bool ready);
   void frame_done();
+  void check_accuracy(const Expected& entry);
   void tally(const Expected& entry);
   void fail_interface(const std::string& text);
   void fail_register(const std::string& text);
@@ -84,25 +92,57 @@ class Bench {
   Frame frame_{};
 
   // READOUT
-  struct RingEntry {
+  struct RingFrame {
+    uint64_t sequence;  // frames written since reset
     uint32_t evnum;
     uint32_t bx;
     bool bx_split;
-    uint64_t written;
+    uint64_t first_beat;
+    uint64_t last_beat;
+    uint64_t hidden_from;  // a newer frame with the same BX ID was written
     bool accepted;
     Frame frame;
   };
+  struct PendingL1a {
+    uint64_t cycle;
+    uint64_t sequence;  // of the matching frame
+    uint32_t count;     // L1As since reset, this one included
+  };
+  using Record = std::array<uint64_t, 21>;
+  enum Outcome { kMatched, kUnmatched, kDuplicate, kTooOld, kOverflow, kOutcomes };
+
   std::deque<std::pair<uint64_t, uint32_t>> l1a_;  // cycle, BX ID
-  std::deque<RingEntry> ring_;
-  std::deque<std::array<uint64_t, 21>> records_;
+  std::deque<RingFrame> ring_;
+  uint64_t ring_written_ = 0;
+  uint64_t frame_first_beat_ = 0;
+  std::deque<PendingL1a> pending_;
+  std::deque<Record> records_;
+  uint32_t l1a_since_reset_ = 0;
   int record_word_ = 0;
   bool daq_stalled_ = false;
   uint64_t daq_held_data_ = 0;
   bool daq_held_last_ = false;
   int ready_percent_ = 100;
-  uint32_t busy_state_ = 0;
-  int busy_still_ = 0;
   Rng daq_rng_{7};
+
+  // UPSTREAM AND SINK
+  Rng upstream_rng_;
+  Rng sink_rng_;
+  std::map<uint64_t, uint32_t> event_crossings_;  // crossing of slot 0, BX ID
+  std::deque<uint64_t> asked_;                    // recent crossings with an L1A
+  uint64_t last_l1a_ = 0;
+  bool upstream_busy_ = false;
+  int crossings_since_busy_ = 0;
+  uint64_t burst_start_ = 0;
+  uint64_t burst_end_ = 0;
+
+  // BUSY
+  bool busy_expected_ = false;
+  bool busy_previous_ = false;
+  uint64_t busy_changed_ = 0;
+  uint64_t busy_cycles_ = 0;
+  uint64_t live_cycles_ = 0;
+  size_t peak_records_ = 0;
 
   // RESULTS
   int passed_ = 0;
@@ -114,6 +154,24 @@ class Bench {
   std::map<int, int> latency_;
   std::map<Group, int> known_misses_;
   std::map<std::string, int> flags_;  // expected outcomes, to show what a run covered
+  std::array<uint64_t, kOutcomes> outcomes_{};
+  uint64_t own_l1as_ = 0;
+  uint64_t withheld_l1as_ = 0;
+  uint64_t obedient_overflows_ = 0;
+
+  // MAGNITUDE ACCURACY
+  struct Accuracy {
+    const char* name;
+    int lsb;
+    uint64_t events = 0;
+    bool any = false;
+    double margin = 0.0;  // GeV below the limit, worst case
+    uint32_t evnum = 0;
+    double seen = 0.0, exact = 0.0;
+  };
+  Accuracy met_{"MET", 1024 + 48};
+  Accuracy mht_{"MHT", 1024 + 85};
+  int accuracy_failures_ = 0;
 };
 
 bool run_scenario(Bench& bench, const Options& options);

@@ -95,6 +95,7 @@ uint64_t Traffic::place(const FramePlan& plan, uint64_t start) {
       set(cycle, lane, valid, valid ? words[slot] : idle_word(rng_));
     }
   }
+  placed_end_ = std::max(placed_end_, start + kSlots);
   return start + kSlots;
 }
 

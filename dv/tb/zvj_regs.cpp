@@ -91,15 +91,14 @@ std::optional<uint32_t> RegModel::read_value(uint32_t address, bool& mapped, boo
     case reg::kId:
       return reg::kIdValue;
     case reg::kStatus:
-      return busy_threshold_ >= kDerandomizerEntries ? 2 : 0;
+      if (!status_busy_) return std::nullopt;
+      return *status_busy_ ? 2 : 0;
     case reg::kEventCount:
       return event_count_;
     default:
       break;
   }
-  // BUSY_CYCLES is judged only when o_busy was never expected, because the
-  // delay from a derandomizer change to o_busy is not specified.
-  if (address == reg::kL1aLast && readout_[kBusyCycles]) return std::nullopt;
+  if (address == reg::kL1aLast && busy_counting_) return std::nullopt;
   if (address >= reg::kL1aReceived && address <= reg::kL1aLast)
     return static_cast<uint32_t>(readout_[(address - reg::kL1aReceived) / 4]);
   if (address >= reg::kHdrErrCount && address < reg::kHdrErrCount + 4 * kNPhi)

@@ -16,6 +16,7 @@ class Scenario {
         rng_(options.seed * 0x9E3779B97F4A7C15ull + 1),
         generator_(options.seed, config(options.pileup, options.full_occupancy)),
         quiet_(options.seed + 7, config(options.pileup / 8, false)),
+        full_(options.seed + 13, config(options.pileup, true)),
         cursor_(bench.cycle()) {}
 
   // EVENT CONTENT
@@ -344,6 +345,171 @@ class Scenario {
     }
   }
 
+  // READOUT
+
+  // Frames start on a crossing and carry its BX ID, as the upstream trigger
+  // numbers crossings from cycle 0.
+  static uint64_t crossing_start(uint64_t cycle) {
+    return (cycle + kCrossingCycles - 1) / kCrossingCycles * kCrossingCycles;
+  }
+
+  uint64_t send_on_crossing(zvj::EventIn in, uint64_t earliest) {
+    const uint64_t start = crossing_start(earliest);
+    FramePlan frame = plan(in);
+    frame.bx = static_cast<uint32_t>(start / kCrossingCycles % kOrbitCrossings);
+    return send_at(frame, start);
+  }
+
+  uint64_t crossing_gap() { return uniform(rng_, 8) == 0 ? uniform(rng_, 1, 3) * kCrossingCycles : 0; }
+
+  void crossing_events(int count) {
+    for (int event = 0; event < count; ++event) {
+      send_on_crossing(random_event(), cursor_ + crossing_gap());
+      if (event % 1024 == 1023) bench_.run_to(cursor_ - 4096);
+    }
+  }
+
+  // Readout counters are read-only, cleared by CNT_CLEAR, and DERAND_OVERFLOW
+  // is cleared by writing 1.
+  void readout_registers() {
+    settle();
+    bench_.audit();
+    const uint64_t now = bench_.cycle();
+    bench_.apb_read(now, reg::kSticky);
+    bench_.apb_write(now, reg::kSticky, 0x4);
+    bench_.apb_read(now, reg::kSticky);
+    for (uint32_t address = reg::kL1aReceived; address <= reg::kL1aLast; address += 4) {
+      bench_.apb_write(now, address, 0xFFFFFFFF);
+      bench_.apb_read(now, address);
+    }
+    bench_.apb_write(now, reg::kCtrl, 3);
+    bench_.audit();
+    cursor_ = std::max(cursor_, bench_.cycle());
+  }
+
+  // Random events on crossings for the upstream trigger model, then a second
+  // batch after a counter clear. Record headers keep counting L1As since reset.
+  void readout() {
+    const int first = std::max(options_.events * 7 / 8, 1);
+    crossing_events(first);
+    readout_registers();
+    crossing_events(options_.events - first);
+  }
+
+  // Frames, then a pause longer than the ring age. L1As for the frames before
+  // the pause fall 12 or 40 cycles before or after the age limit.
+  void expiry() {
+    const int count = std::max(options_.events / 2, 20);
+    std::vector<std::pair<uint64_t, uint32_t>> sent;  // last beat, BX ID
+    for (int event = 0; event < count; ++event) {
+      const uint64_t start = send_on_crossing(random_event(), cursor_);
+      const auto bx = static_cast<uint32_t>(start / kCrossingCycles % kOrbitCrossings);
+      sent.push_back({start + kTrailerSlot + kSpecLatency, bx});
+    }
+
+    const uint64_t age = 8448;
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    const int64_t offsets[] = {-40, 12, -12, 40};
+    for (size_t event = sent.size() - 20; event < sent.size(); ++event) {
+      const uint64_t cycle = sent[event].first + age + static_cast<uint64_t>(offsets[event % 4]);
+      asks.push_back({cycle, sent[event].second});
+    }
+    std::sort(asks.begin(), asks.end());
+    uint64_t last = 0;
+    for (const auto& ask : asks) {
+      if (last && ask.first < last + kCrossingCycles) continue;
+      bench_.l1a(ask.first, ask.second);
+      last = ask.first;
+    }
+
+    // Frames again, and L1As for the old BX IDs once more
+    cursor_ = last + 100;
+    for (int event = count; event < options_.events; ++event) send_on_crossing(random_event(), cursor_);
+    for (size_t event = sent.size() - 20; event < sent.size(); event += 3)
+      bench_.l1a(crossing_start(cursor_ + 400) + 11 * event, sent[event].second);
+  }
+
+  // Reset while a record is on the DAQ port. In the first cycle after it an
+  // L1A arrives for an event from before the reset and an APB write completes.
+  void readout_reset() {
+    const int half = std::max(options_.events / 2, 40);
+    crossing_events(half);
+    bench_.run_to(cursor_ - 66 * 20);
+    uint64_t limit = bench_.cycle() + 20000;
+    while (!(bench_.record_open() && bench_.records_waiting() > 1) && bench_.cycle() < limit)
+      bench_.run_to(bench_.cycle() + 1);
+
+    const uint64_t begin = bench_.cycle() + 1;
+    const uint64_t length = 5;
+    bench_.reset_at(begin, length);
+    bench_.apb_write(begin + length - 1, reg::kBusyThreshold, 5);
+    bench_.l1a(begin + length, static_cast<uint32_t>((begin / kCrossingCycles - 100) % kOrbitCrossings));
+    bench_.apb_read(begin + length + 20, reg::kL1aReceived);
+    bench_.apb_read(begin + length + 20, reg::kL1aUnmatched);
+    bench_.apb_read(begin + length + 20, reg::kBusyThreshold);
+    cursor_ = std::max(cursor_, begin + length + 200);
+    crossing_events(options_.events - half);
+  }
+
+  // MAGNITUDE ACCURACY
+
+  void met() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = blank();
+      switch (event % 6) {
+        case 0:
+          in = random_event();
+          break;
+        case 1:
+          full_.fill(in);
+          break;
+        case 2: {
+          in = random_event();
+          const int count = static_cast<int>(uniform(rng_, 1, 12));
+          for (int k = 0; k < count; ++k) zvj::build_saturated(in, random_eta(), random_lane(), true, uniform(rng_, 2));
+          break;
+        }
+        case 3:
+          if (event % 12 == 3)
+            zvj::build_all_saturated(in);
+          else
+            for (int phi = random_lane(), k = 0; k < 3; ++k, phi = (phi + 1) % kNPhi)
+              for (int eta = 0; eta < kNEta; ++eta) zvj::build_saturated(in, eta, phi, true, true);
+          break;
+        case 4: {
+          const int lanes = static_cast<int>(uniform(rng_, 1, 4));
+          for (int k = 0; k < lanes; ++k) {
+            const int phi = random_lane();
+            for (int eta = 0; eta < kNEta; ++eta)
+              zvj::set_tower(in, eta, phi, uniform(rng_, 0, 511), uniform(rng_, 0, 511));
+          }
+          break;
+        }
+        default: {
+          in = quiet_event();
+          const int count = static_cast<int>(uniform(rng_, 1, 40));
+          for (int k = 0; k < count; ++k)
+            zvj::set_tower(in, random_eta(), random_lane(), uniform(rng_, 0, 511), uniform(rng_, 0, 511));
+          break;
+        }
+      }
+      send(plan(in), random_gap());
+    }
+  }
+
+  // Three full lanes 120 degrees apart. The rounded phi constants leave a
+  // residual of about 1 GeV where the exact MET is zero.
+  void met_symmetric() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = blank();
+      const int phi = random_lane();
+      const uint32_t level = event % 2 ? 511 : uniform(rng_, 300, 510);
+      for (int k = 0; k < 3; ++k)
+        for (int eta = 0; eta < kNEta; ++eta) zvj::set_tower(in, eta, (phi + k * kNPhi / 3) % kNPhi, level, level);
+      send(plan(in), random_gap());
+    }
+  }
+
   void gaps() {
     for (int event = 0; event < options_.events; ++event) {
       const uint64_t gap = random_gap();
@@ -605,6 +771,7 @@ class Scenario {
   Rng rng_;
   zvj::Generator generator_;
   zvj::Generator quiet_;
+  zvj::Generator full_;
   uint64_t cursor_;
   uint32_t bx_ = 0;
 };
@@ -635,6 +802,11 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"lane_enable", [&] { scenario.lane_enable(); }},
       {"latency", [&] { scenario.latency(); }},
       {"registers", [&] { scenario.registers(); }},
+      {"readout", [&] { scenario.readout(); }},
+      {"expiry", [&] { scenario.expiry(); }},
+      {"readout_reset", [&] { scenario.readout_reset(); }},
+      {"met", [&] { scenario.met(); }},
+      {"met_symmetric", [&] { scenario.met_symmetric(); }},
   };
   const auto found = kScenarios.find(options.scenario);
   if (found == kScenarios.end()) {

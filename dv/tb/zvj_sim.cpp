@@ -13,7 +13,19 @@ constexpr uint64_t kResetCycles = 8;
 void usage() {
   std::cerr << "usage: zvj_sim [--events N] [--pileup MU] [--seed S] [--compare] [--occupancy full]\n"
                "               [--latency-histogram] [--reg NAME=VALUE] [--reg TABLE=file.hex]\n"
-               "               [--scenario NAME] [--known-issues FILE] [+verilator+...]\n";
+               "               [--scenario NAME] [--known-issues FILE] [+verilator+...]\n"
+               "               [--l1a-rate 1/N] [--l1a-own-rate 1/N] [--l1a-repeat 1/N] [--l1a-latency CROSSINGS]\n"
+               "               [--busy-reaction CROSSINGS] [--daq-stall P] [--daq-stall-burst CYCLES]\n"
+               "               [--require matched|unmatched|duplicate|too_old|overflow|busy]\n";
+}
+
+// A probability as 1/N or as a plain number
+double probability(const std::string& text) {
+  if (text.rfind("1/", 0) == 0) {
+    const double denominator = std::atof(text.c_str() + 2);
+    return denominator > 0 ? 1.0 / denominator : 0.0;
+  }
+  return std::atof(text.c_str());
 }
 
 bool parse(int argc, char** argv, Options& options) {
@@ -50,6 +62,24 @@ bool parse(int argc, char** argv, Options& options) {
       options.scenario = value();
     } else if (arg == "--known-issues") {
       options.known_issues = value();
+    } else if (arg == "--l1a-rate") {
+      options.l1a_rate = probability(value());
+    } else if (arg == "--l1a-own-rate") {
+      options.l1a_own_rate = probability(value());
+    } else if (arg == "--l1a-repeat") {
+      options.l1a_repeat = probability(value());
+    } else if (arg == "--l1a-latency") {
+      options.l1a_latency = std::atoi(value().c_str());
+      if (options.l1a_latency < 0 || options.l1a_latency >= static_cast<int>(kOrbitCrossings)) return false;
+    } else if (arg == "--busy-reaction") {
+      options.busy_reaction = std::atoi(value().c_str());
+      if (options.busy_reaction < 0) return false;
+    } else if (arg == "--daq-stall") {
+      options.daq_stall = probability(value());
+    } else if (arg == "--require") {
+      options.required.push_back(value());
+    } else if (arg == "--daq-stall-burst") {
+      options.daq_stall_burst = std::strtoull(value().c_str(), nullptr, 0);
     } else {
       std::cerr << "zvj_sim: unknown option " << arg << "\n";
       return false;

@@ -34,6 +34,10 @@ constexpr int kSpecLatency = 42;  // trailer slot to last beat
 constexpr int kLatencyLimit = 48;
 constexpr uint32_t kDerandomizerEntries = 12;
 
+// CROSSINGS
+constexpr uint64_t kCrossingCycles = 11;
+constexpr uint64_t kOrbitCrossings = 3564;
+
 using Rng = std::mt19937_64;
 
 inline uint32_t uniform(Rng& rng, uint32_t n) { return n ? static_cast<uint32_t>(rng() % n) : 0; }
@@ -70,6 +74,7 @@ class Traffic {
  public:
   explicit Traffic(uint64_t seed) : rng_(seed) {}
   uint64_t length() const { return base_ + valid_.size() / kNPhi; }
+  uint64_t placed_end() const { return placed_end_; }  // cycle after the last frame placed
   void extend(uint64_t cycles);
   void release(uint64_t cycle);  // forget the cycles before this one
   void set(uint64_t cycle, int lane, bool valid, uint32_t data);
@@ -85,6 +90,7 @@ class Traffic {
  private:
   Rng rng_;
   uint64_t base_ = 0;
+  uint64_t placed_end_ = 0;
   std::vector<uint8_t> valid_;
   std::vector<uint32_t> data_;
 };
@@ -105,6 +111,7 @@ constexpr uint32_t kBusyThreshold = 0x028;
 constexpr uint32_t kEventCount = 0x02C;
 constexpr uint32_t kLaneEnable = 0x030;
 constexpr uint32_t kL1aReceived = 0x040;
+constexpr uint32_t kL1aUnmatched = 0x048;
 constexpr uint32_t kL1aLast = 0x05C;  // BUSY_CYCLES
 constexpr uint32_t kGain = 0x100;
 constexpr uint32_t kTowerMask = 0x400;
@@ -150,6 +157,14 @@ class RegModel {
   uint32_t event_count() const { return event_count_; }
   uint32_t busy_threshold() const { return busy_threshold_; }
   uint32_t sticky() const { return sticky_; }
+  void set_overflow() { sticky_ |= 4; }
+
+  // o_busy as the bench expects it, for STATUS.BUSY and BUSY_CYCLES. Unknown
+  // while it changes, because neither read is specified to the cycle.
+  void set_busy(std::optional<bool> status, bool counting) {
+    status_busy_ = status;
+    busy_counting_ = counting;
+  }
   uint32_t hdr_err(int lane) const { return hdr_err_[lane]; }
   uint32_t trl_err(int lane) const { return trl_err_[lane]; }
 
@@ -158,6 +173,8 @@ class RegModel {
   void clear_counters();
 
   uint32_t ctrl_ = 0, sticky_ = 0, busy_threshold_ = 0;
+  std::optional<bool> status_busy_ = false;
+  bool busy_counting_ = false;
   uint32_t jet_seed_ = 0, eg_seed_ = 0, tau_seed_ = 0, pu_threshold_ = 0;
   uint32_t met_threshold_ = 0, ht_threshold_ = 0;
   uint32_t event_count_ = 0;
@@ -220,6 +237,16 @@ struct Options {
   std::string scenario = "random";
   std::string known_issues;
   std::vector<std::pair<std::string, std::string>> regs;
+
+  // Upstream trigger and DAQ sink
+  double l1a_rate = 0.0;       // per crossing
+  double l1a_own_rate = -1.0;  // per crossing of this node, negative to use l1a_rate
+  double l1a_repeat = 0.0;     // per crossing, repeat of a recent L1A
+  int l1a_latency = 300;       // crossings
+  int busy_reaction = 2;       // crossings
+  double daq_stall = -1.0;     // per cycle, negative to use the scenario's value
+  uint64_t daq_stall_burst = 0;
+  std::vector<std::string> required;  // readout outcomes the run must reach
 };
 
 }  // namespace zvj_tb
