@@ -1,0 +1,53 @@
+# zvj build, lint, elaboration and tests
+
+SHELL := /bin/bash
+BUILD := build
+SMALL_DEFS := +define+ZVJ_N_ETA=16 +define+ZVJ_N_PHI=24
+SLANG_SMALL := -DZVJ_N_ETA=16 -DZVJ_N_PHI=24
+RTL_SRC := $(shell sed -e 's/\#.*//' rtl/zvj.f)
+VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/zvj.vlt
+export TMPDIR ?= /tmp
+
+# Verilator builds share one compiler cache, so the mutant builds only
+# recompile what their change touches.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+endif
+
+.PHONY: all ci lint elab test mutants clean
+
+all: test
+
+ci: lint elab test mutants
+
+# LINT
+lint:
+	$(VERILATOR_LINT) -f rtl/zvj.f --top-module zvj_top
+	$(VERILATOR_LINT) $(SMALL_DEFS) -f rtl/zvj.f --top-module zvj_top
+	slang --quiet -Weverything -Werror -f rtl/zvj.f --top zvj_top
+	slang --quiet -Weverything -Werror $(SLANG_SMALL) -f rtl/zvj.f --top zvj_top
+	$(VERILATOR_LINT) +define+ZVJ_ASAP7_MACROS dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v -f rtl/zvj.f --top-module zvj_top
+	slang --quiet -Weverything -Werror -DZVJ_ASAP7_MACROS dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v -f rtl/zvj.f --top zvj_top
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -p 'read_slang -DSYNTHESIS -f rtl/zvj.f --top zvj_top; script syn/elab.ys'
+	yosys -q -l $(BUILD)/elab_small.log -p 'read_slang -DSYNTHESIS $(SLANG_SMALL) -f rtl/zvj.f --top zvj_top; script syn/elab.ys'
+
+# TESTS
+include dv/sim.mk
+include dv/unit/unit.mk
+include dv/model/model.mk
+
+test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check
+	bash dv/run_tests.sh
+
+# MUTANTS
+mutants:
+	bash dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,7 @@
+# Elaboration checks on the whole design
+hierarchy -check -top zvj_top
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr t:$aldff
+tee -o build/elab_stat.txt stat
