@@ -415,7 +415,7 @@ The rules where events meet in the ring and the derandomizer are:
   leaves ``o_gt`` (beat 4, cycle ``t4``) until cycle ``t4 + 8448``. The
   event previously held in the slot is gone once the new frame's first beat
   has left.
-* When a frame is written, every older slot with the same BX ID becomes
+* When a frame's last beat has left, every older slot with the same BX ID is
   invalid, also when the new frame has BX_SPLIT. At most one slot can match.
 * The eight oldest slots are the slot being written or next to be written
   and the seven after it. Before the ring has filled once they are empty, so
@@ -433,6 +433,10 @@ The rules where events meet in the ring and the derandomizer are:
 * The L1A count in word 0 is the low 12 bits of the number of L1As received
   since reset, counting this one. It does not follow CNT_CLEAR and does not
   saturate.
+* The L1A counters include an L1A from the fourth cycle after it, and a read
+  whose setup phase is in that cycle or later sees it. BUSY_CYCLES counts the
+  cycles in which ``o_busy`` is high and includes a cycle from two cycles
+  later.
 
 Records leave in L1A order on the AXI4-Stream port, 21 words each, with
 ``o_daq_tlast`` on word 20. ``o_daq_tdata`` and ``o_daq_tlast`` hold while

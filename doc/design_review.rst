@@ -1,0 +1,110 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+working concrete cases through it. A second reading of the plan added cases
+on the readout, isolation saturation, the reference BX ID and the reduced
+grid. Each row gives the failing case, its severity, what we changed, and the
+test or run that covers it. Tests are named as in ``dv/tests/tests.txt``
+and the unit testbenches in ``dv/unit/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A threshold rewritten during event N is sampled again by a later unit
+       when column 0 of N+1 arrives, so N's last centres are judged with
+       N+1's value.
+     - serious
+     - link_rx snapshots every threshold when a frame opens into a bank
+       indexed by the event tag, and every compare selects by tag.
+     - ``thresholds``, ``thresholds_small``, jet testbench (JET_SEED per tag)
+   * - A lane zeroed at its header also failed its trailer check, so one
+       dead fibre vetoed every event.
+     - serious
+     - Trailer and CRC checks, the trailer mask and LINK_ERROR apply only to
+       lanes live at the header. Lost valid sets LINK_ERROR.
+     - ``dead_lane``, ``slipped_lane``, ``lost_valid`` (flags and both
+       counters per event)
+   * - A ring of equal towers has no seed under an offset tie order, and
+       phi 71/0 is read differently by RTL and model.
+     - serious
+     - Local maxima use the absolute (eta, phi) order, the same order as the
+       sorters.
+     - ``plateau``, ``seam``, ``saturated``, jet testbench plateau and seam
+       cases
+   * - Fourteen candidate lanes cannot hold seeds at phi 66 and 71.
+     - serious
+     - 15 lanes of five phi, the last holding phi 70 and 71.
+     - jet testbench cases with seeds at phi 1, 6, ..., 66, 71 and at phi 4
+       and 71
+   * - Lists and CORDIC results were overwritten by the next event before the
+       frame was sent.
+     - serious
+     - Every result is copied to a hold register at a stated cycle, checked
+       by assertions.
+     - ``gaps`` (back-to-back frames), sort testbench hold check, random runs
+       at 16 x 24
+   * - Two consumers popped the event-info queue, so a frame could carry the
+       next event's BX ID.
+     - serious
+     - Only frame_tx pops. Readout takes the BX ID and masks from the frame.
+     - every ``--compare`` run (BX ID and event number of every frame),
+       ``l1a_readout`` (BX ID and content of every record)
+   * - MET of a single saturated tower was reported as the maximum code,
+       missing the accuracy target.
+     - serious
+     - Energy sums stay numeric from clamped values, and the SAT flag marks
+       the event.
+     - MET accuracy check in the harness over every compared event,
+       ``saturated``, ``full_occupancy``
+   * - One compare-exchange level fits a stage, so six cycles cannot sort a
+       top-8 of 36.
+     - serious
+     - Sorting gets 19 cycles, lists held by T+37, last beat at T+42.
+     - ``latency`` (constant figure), sort testbench; timing of the sorter
+       is listed under known issues until synthesis has run
+   * - The CORDIC latency appeared as 16 and as 18 cycles.
+     - minor
+     - At most 13 iterations and 16 cycles.
+     - CORDIC testbench (16-cycle latency, accuracy), every ``--compare`` run
+   * - Derandomizer depth depended on an unstated frame length.
+     - minor
+     - The frame is exactly five beats.
+     - readout testbench (back-to-back accepts with a stalled DAQ until
+       busy), ``l1a_readout``
+   * - A very late L1A could copy a ring slot while it is rewritten.
+     - minor
+     - A match on one of the eight oldest slots is refused and counted.
+     - readout testbench (L1As on the eight oldest slots, counter and
+       record checks)
+   * - After a pause in the frames an L1A matches a ring slot of an earlier
+       orbit, or two slots match.
+     - serious
+     - A ring slot's BX ID becomes invalid 8,448 cycles after it is written.
+     - readout testbench (L1A after a pause longer than 8,448 cycles)
+   * - A saturated e/gamma or tau core makes its own isolation saturate, and
+       a raw 9 x 9 sum cannot tell core from ring.
+     - serious
+     - Isolation saturates only for a saturated tower outside the core. jet
+       passes a 9 x 9 count of saturated towers with the raw sum.
+     - ``saturated``, ``sum9_nsat`` checked by the jet testbench, cluster
+       isolation compared in every ``--compare`` run
+   * - 36 lanes carry BX 6 and 36 carry BX 12. The bitwise majority invents
+       BX 4, every lane is zeroed, and an empty event leaves with no veto.
+     - serious
+     - Ties give 0. BX_SPLIT, and with it LINK_ERROR, is set when no more
+       than half of the enabled lanes match the reference. Readout will not
+       make the slot valid.
+     - ``bx_split``
+   * - At 16 x 24 frames are 18 cycles long and four events are alive at
+       once, overflowing a two-entry event-info queue and aliasing a one-bit
+       tag.
+     - serious
+     - Queue depth, snapshot bank and tag width follow from the event
+       lifetime over the frame length (2 at 64 x 72, 4 at 16 x 24).
+     - ``gaps_small`` and the other 16 x 24 runs, queue and tag assertions

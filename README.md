@@ -1,0 +1,108 @@
+# zvj
+
+zvj is a fixed-latency level-1 calorimeter trigger processor for one node of
+a time-multiplexed trigger. Each event arrives as 72 lane frames, one phi
+index per lane, and leaves as one 256-bit, five-beat frame to the global
+trigger, a constant 42 cycles after its trailer. Accepted events are read
+out over AXI4-Stream. The RTL is SystemVerilog, one clock (440 MHz in the
+ASAP7 reference flow) and one synchronous active-low reset.
+
+```
+ lanes (72 x 24 bit)
+   |
+ zvj_link_rx --- event-info queue, threshold snapshots ------------+
+   |                                                               |
+ zvj_calib -------+------------------+                             |
+   |              |                  |                             |
+ zvj_jet ----> zvj_eg_tau         zvj_sums <-- jets                |
+   | jets         | e/gamma, tau     | ET, HT, MET, MHT (CORDIC)   |
+ zvj_sort <-------+                  |                             |
+   | lists                           |                             |
+ zvj_frame_tx <----------------------+-----------------------------+
+   |
+   +--> global trigger frame (o_gt_*)
+   +--> zvj_readout --> AXI4-Stream DAQ (o_daq_*), o_busy  <-- L1A
+
+ APB4 --> zvj_regs (control, thresholds, tables, counters)
+```
+
+## Features
+
+- 64 x 72 tower grid, one eta column per cycle, one event every 66 cycles
+  with no dead time. A 16 x 24 build is made with
+  `+define+ZVJ_N_ETA=16 +define+ZVJ_N_PHI=24`.
+- Majority frame opening, bitwise-majority reference BX ID, per-lane header,
+  BX, valid and CRC-16 checks, lane zeroing, per-lane error counters.
+- Per-ring EM and hadronic gains, tower masks, saturation flags, per-ring
+  pile-up estimate.
+- 9 x 9 jets with area pile-up subtraction, e/gamma and tau clusters with
+  table-based isolation, absolute (eta, phi) tie order throughout.
+- Sorted top-12 jets, top-8 e/gamma and top-8 tau.
+- Total ET, HT, MET and MHT through one pipelined 13-iteration CORDIC.
+- 128-event object ring, L1A matching against all slots at once, 12-event
+  derandomizer, AXI4-Stream records with backpressure and busy.
+- APB4 register block and a C header (`sw/zvj_regs.h`).
+
+The interface is specified in `doc/interface.rst`, the algorithms and the
+latency budget in `doc/design.rst`, and the review findings with their tests
+in `doc/design_review.rst`.
+
+## Running
+
+The test command, which CI runs through `.ci/run`:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on the full, reduced and
+macro builds), `make elab` (Yosys: no latch, loop, undriven or multiply
+driven net), `make test` (reference model self-check, unit testbenches, all
+top-level tests) and `make mutants`.
+
+The harness can be run by hand:
+
+```
+make build/zvj_sim
+./build/zvj_sim --events 200 --pileup 140 --seed 1 --compare --latency-histogram
+./build/zvj_sim --scenario crc_error --events 40 --compare
+./build/zvj_sim --reg JET_SEED=20 --reg GAIN=dv/tests/cases/gain.hex --compare
+```
+
+`dv/tests/tests.txt` lists every top-level test with its arguments.
+`dv/tests/known_issues.txt` lists tests and field groups that are known to
+fail. Those are reported and do not fail the run.
+
+## Measured results
+
+Figures from `make test` and `make mutants` on this revision.
+
+| target | measured by | result |
+| --- | --- | --- |
+| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 |
+| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered |
+| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every passing test equal |
+| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst margin 0.185 GeV left (`readout_too_old_small`), apart from `met_symmetric` below |
+| mutants | `make mutants` | 30 drawn, 2 waived as equivalent, 2 listed below |
+
+Synthesis and timing at 440 MHz (`make synth`) have not run on this revision.
+
+## Known issues
+
+Each line of `dv/tests/known_issues.txt` is reported by `make test` or
+`make mutants` and does not fail them.
+
+- `readout_late` fails. When the derandomizer is full and an entry frees in
+  the cycles between an L1A and the end of its match, the event is counted as
+  matched but its record is never sent. This is a data loss.
+- `met_symmetric` fails the MET target. With independently rounded 16-bit
+  cosine constants, three lanes 120 degrees apart at full ET leave about
+  1 GeV of MET where the exact value is zero.
+- Mutants m23 and m24 (e/gamma isolation ring) survive. No test yet loads
+  isolation tables close to the isolation values that events produce.
+- The full-size design has not been synthesized or timed, so meeting 440 MHz
+  is not shown. Stage depths follow the budget of about two 16-bit adds or one
+  compare-exchange per stage.
+- No formal proof and no coverage measurement is run yet.
+- The C register header (`sw/zvj_regs.h`) is written by hand from the
+  register map and is not yet checked against it by a test.
