@@ -148,7 +148,10 @@ module zvj_readout
   end
 
   assign occupied_nxt = occupied_r + FILL_W'(matched) - FILL_W'(record_done);
-  assign derand_full  = occupied_r == FILL_FULL;
+  // A record whose last word is accepted in this cycle frees its entry for
+  // the L1A decided in the same cycle. This leaves i_daq_tready a few gates
+  // from the match outcome and the entry counters.
+  assign derand_full  = occupied_r == FILL_FULL && !record_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,6 +401,25 @@ module zvj_readout
     end
   end
 
+  // Entries held, kept per entry apart from the fill counters
+  logic [EVENTS-1:0] held_r;
+  logic [FILL_W-1:0] held_count;
+
+  assign held_count = FILL_W'(unsigned'($countones(held_r)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      if (record_done) begin
+        held_r[out_entry_r] <= 1'b0;
+      end
+      if (matched) begin
+        held_r[alloc_entry_r] <= 1'b1;
+      end
+    end
+  end
+
   // Rows written since time zero. Contents survive reset, so the maps are
   // never cleared, and writes during reset are left out.
   logic [  RING_DEPTH-1:0] ring_written;
@@ -433,6 +455,16 @@ module zvj_readout
       copy_complete |-> cycle_r - alloc_cycle_r[done_entry_r] <= unsigned'(COPY_MAX));
   a_alloc_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) matched |-> !derand_full);
+  a_alloc_free_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      matched |-> !held_r[alloc_entry_r] || (record_done && out_entry_r == alloc_entry_r));
+  a_release_held_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_done |-> held_r[out_entry_r]);
+  a_held_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_count == occupied_r);
+  a_overflow_only_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      overflow |-> occupied_r == FILL_FULL && !(o_daq_tvalid && i_daq_tready && o_daq_tlast));
   a_overflow_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       overflow |=> o_derand_overflow && o_count_inc[INC_OVERFLOW]);

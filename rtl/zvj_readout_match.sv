@@ -138,7 +138,6 @@ module zvj_readout_match #(
   logic [   BX_W-1:0] l1a_bx_r;
   logic [COUNT_W-1:0] l1a_count_r;
   logic               decide_r;
-  logic               full_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -156,7 +155,6 @@ module zvj_readout_match #(
 
   always_ff @(posedge i_clk) begin
     l1a_bx_r <= i_l1a_bx;
-    full_r   <= i_derand_full;
     for (int slot = 0; slot < SLOTS; slot++) begin
       hit_r[slot]     <= valid_r[slot] && tag_r[slot] == l1a_bx_r;
       hit_old_r[slot] <= valid_r[slot] && tag_r[slot] == l1a_bx_r && window_r[slot];
@@ -178,8 +176,10 @@ module zvj_readout_match #(
   assign o_unmatched  = decide_r && !any_hit;
   assign o_too_old    = decide_r && any_hit && old_hit;
   assign o_duplicate  = decide_r && any_hit && !old_hit && accepted_hit;
-  assign o_overflow   = decide_r && any_hit && !old_hit && !accepted_hit && full_r;
-  assign o_matched    = decide_r && any_hit && !old_hit && !accepted_hit && !full_r;
+  // The derandomizer state is taken in the decision cycle itself and not
+  // registered, so an entry released up to this cycle serves the L1A.
+  assign o_overflow   = decide_r && any_hit && !old_hit && !accepted_hit && i_derand_full;
+  assign o_matched    = decide_r && any_hit && !old_hit && !accepted_hit && !i_derand_full;
 
   always_comb begin
     o_match_slot = '0;

@@ -43,7 +43,7 @@ constexpr int BX_UNUSED_FIRST = ORBIT_BX;  // 12-bit IDs never sent in a frame
 constexpr int BUSY_REACTION = 16;  // upstream sends no L1A this many cycles after o_busy rises
 constexpr int L1A_PULSE_WINDOW = 10;  // count pulses of an L1A, cycles after it
 constexpr int SENT_PULSE_WINDOW = 4;  // RECORDS_SENT pulse, cycles after the last word
-constexpr int BUSY_TAKE_DELAY = 2;  // cycles after its L1A before an entry counts for o_busy
+constexpr int TAKE_DELAY = 2;  // cycles from an L1A to its derandomizer decision
 constexpr int64_t RING_TURNOVER = int64_t{RING_DEPTH} * N_SLOT;
 
 static_assert(L1A_PULSE_WINDOW < L1A_SPACING, "pulse windows of two L1As must not overlap");
@@ -88,6 +88,8 @@ struct Frame {
   bool split() const { return (flags >> FLAG_BX_SPLIT) & 1; }
 };
 
+// kMatched here only says the frame can be matched. Whether the derandomizer
+// has room is decided TAKE_DELAY cycles later.
 struct Prediction {
   int outcome = kUnmatched;
   int frame = -1;
@@ -99,6 +101,7 @@ struct L1a {
   int bx = 0;
   int outcome = kUnmatched;
   int frame = -1;
+  bool found_full = false;  // derandomizer full in the L1A cycle
 };
 
 struct Record {
@@ -208,6 +211,7 @@ class Bench {
   void observe();
   void process_word(bool tlast, uint64_t tdata);
   void process_l1a(int bx);
+  void take_entries();
   void process_pulses(int pulses, bool derand);
   void close_window(const Window& window);
   bool upstream_allows() const;
@@ -251,8 +255,10 @@ class Bench {
   uint32_t received_ = 0;
   int occupancy_ = 0;
   int peak_occupancy_ = 0;
+  std::deque<Record> undecided_;  // matchable L1As waiting for the derandomizer decision
   std::deque<Record> records_;
   int words_ = 0;
+  int64_t last_free_ = -1;  // cycle of the latest last word accepted
 
   // CHECK STATE
   std::deque<Window> windows_;
@@ -263,12 +269,12 @@ class Bench {
   bool busy_check_ = false;
   bool busy_expect_ = false;
   bool busy_wrong_before_ = false;
-  std::deque<int64_t> takes_;
   int threshold_before_ = -1;
 
   // STATISTICS
   std::array<int, kPulseKinds> outcomes_{};
   int records_sent_ = 0;
+  std::array<int, TAKE_DELAY + 1> late_frees_{};  // matched after finding it full, by free cycle
   int64_t live_cycles_ = 0;
   int64_t busy_cycles_ = 0;
 };
@@ -303,8 +309,6 @@ Prediction Bench::predict(int bx, int64_t c) const {
     result.outcome = kTooOld;
   else if (target.accepted)
     result.outcome = kDuplicate;
-  else if (occupancy_ >= DERAND_DEPTH)
-    result.outcome = kOverflow;
   else
     result.outcome = kMatched;
   return result;
@@ -358,8 +362,7 @@ int Bench::fresh_frame() const {
   const int complete = complete_frames(cycle_);
   for (int k = complete - 1; k > complete - NEWEST_TOO_OLD && k >= 0; --k) {
     const Prediction p = predict(frames_[k].bx, cycle_);
-    if (p.frame == k && !p.ambiguous && (p.outcome == kMatched || p.outcome == kOverflow))
-      return k;
+    if (p.frame == k && !p.ambiguous && p.outcome == kMatched) return k;
   }
   return -1;
 }
@@ -522,8 +525,11 @@ void Bench::observe() {
   hold_data_ = tdata;
   hold_last_ = tlast;
 
-  // WORD, then L1A, so a slot freed in this cycle is free for it
+  // WORD, DECISIONS, then L1A
+  // A last word accepted in this cycle frees its entry before the decisions
+  // due in this cycle are taken.
   if (tvalid && ready) process_word(tlast, tdata);
+  take_entries();
   if (dut_->i_l1a_valid) process_l1a(dut_->i_l1a_bx);
   process_pulses(pulses, derand);
 
@@ -540,9 +546,7 @@ void Bench::observe() {
                     std::to_string(busy) + " (threshold " + std::to_string(threshold) +
                     ", last L1A in cycle " + std::to_string(last_l1a_) + ")");
   busy_wrong_before_ = busy_wrong;
-  while (!takes_.empty() && takes_.front() <= c - BUSY_TAKE_DELAY) takes_.pop_front();
-  const int free_for_busy = DERAND_DEPTH - occupancy_ + static_cast<int>(takes_.size());
-  busy_expect_ = free_for_busy <= threshold;
+  busy_expect_ = DERAND_DEPTH - occupancy_ <= threshold;
   busy_check_ = threshold == threshold_before_;
   threshold_before_ = threshold;
 
@@ -575,6 +579,7 @@ void Bench::process_word(bool tlast, uint64_t tdata) {
     records_.pop_front();
     words_ = 0;
     --occupancy_;
+    last_free_ = c;
     ++records_sent_;
     sent_due_.push_back(c);
   }
@@ -590,33 +595,51 @@ void Bench::process_l1a(int bx) {
   l1a.bx = bx;
   l1a.outcome = p.outcome;
   l1a.frame = p.frame;
+  l1a.found_full = occupancy_ >= DERAND_DEPTH;
   const int index = l1a_count();
   l1as_.push_back(l1a);
-  ++outcomes_[p.outcome];
   if (p.ambiguous)
     score_.fail(index, "scenario", where(c) + ": L1A bx " + std::to_string(bx) +
                                        " while a frame with the same BX ID arrives");
 
   if (p.outcome == kMatched) {
-    Frame& frame = frames_[p.frame];
-    frame.accepted = true;
-    accepted_frames_.push_back(p.frame);
+    const Frame& frame = frames_[p.frame];
     Record record;
     record.l1a = index;
     record.word[0] = (frame.number & 0xFFFFFFULL) | static_cast<uint64_t>(frame.bx) << 24 |
                      static_cast<uint64_t>(received_ & COUNT_LOW_MASK) << 36 |
                      static_cast<uint64_t>(frame.flags) << 48 | RECORD_MARKER << 56;
     std::copy(frame.word.begin(), frame.word.end(), record.word.begin() + 1);
-    records_.push_back(record);
-    ++occupancy_;
-    takes_.push_back(c);
-    peak_occupancy_ = std::max(peak_occupancy_, occupancy_);
+    undecided_.push_back(record);
+  } else {
+    ++outcomes_[p.outcome];
   }
 
   Window window;
   window.l1a = index;
   window.end = c + L1A_PULSE_WINDOW;
   windows_.push_back(window);
+}
+
+// DERANDOMIZER ENTRY
+void Bench::take_entries() {
+  const int64_t c = cycle_;
+  while (!undecided_.empty() && l1as_[undecided_.front().l1a].cycle + TAKE_DELAY <= c) {
+    const Record& record = undecided_.front();
+    L1a& l1a = l1as_[record.l1a];
+    if (occupancy_ >= DERAND_DEPTH) {
+      l1a.outcome = kOverflow;
+    } else {
+      frames_[l1a.frame].accepted = true;
+      accepted_frames_.push_back(l1a.frame);
+      records_.push_back(record);
+      if (l1a.found_full) ++late_frees_[last_free_ - l1a.cycle];
+      ++occupancy_;
+      peak_occupancy_ = std::max(peak_occupancy_, occupancy_);
+    }
+    ++outcomes_[l1a.outcome];
+    undecided_.pop_front();
+  }
 }
 
 // COUNT PULSES
@@ -680,6 +703,7 @@ int Bench::l1a_at(int64_t at, int bx, int intended) {
   pending_bx_ = bx;
   step();
   if (l1a_count() <= index) return -1;
+  run_to(l1as_[index].cycle + TAKE_DELAY + 1);
   const L1a& l1a = l1as_[index];
   if (l1a.outcome != intended)
     score_.fail(index, "scenario",
@@ -704,10 +728,10 @@ void Bench::reset_sequence(int length, bool l1a_inside, bool l1a_after) {
   frames_.clear();
   accepted_frames_.clear();
   split_frames_.clear();
+  undecided_.clear();
   records_.clear();
   words_ = 0;
   occupancy_ = 0;
-  takes_.clear();
   received_ = 0;
   event_number_ = 0;
 
@@ -750,6 +774,10 @@ int Bench::finish() {
   std::printf("readout_tb: busy %.1f%% of %lld cycles, derandomizer peak %d of %d, %d resets\n",
               live_cycles_ > 0 ? 100.0 * busy_cycles_ / live_cycles_ : 0.0,
               static_cast<long long>(live_cycles_), peak_occupancy_, DERAND_DEPTH, resets_);
+  std::printf("readout_tb: matched on an entry freed after the L1A:");
+  for (int delay = 1; delay <= TAKE_DELAY; ++delay)
+    std::printf(" %d at +%d", late_frees_[delay], delay);
+  std::printf("\n");
   const bool assertion = context_->gotError();
   dut_->final();
   return score_.finish(l1a_count(), assertion);
@@ -827,24 +855,35 @@ void directed(Bench& bench) {
   bench.wait_frame_start(bench.frame_count() + 10);
 
   // DERANDOMIZER FULL
-  // The sink takes the first record up to its last word and holds it there.
-  // The entry it frees is used by an L1A in the very cycle of release.
+  // The sink holds the head record before its last word and lets it go a
+  // few cycles after an L1A. The freed entry is only usable by that L1A when
+  // the release is no later than its decision cycle.
   bench.hold_last_word = true;
   bench.release_cycle = INT64_MAX;
-  int refused = -1;
   for (int i = 0; i < DERAND_DEPTH + 2; ++i) {
     const int target = bench.fresh_frame();
     if (target < 0) break;
     bench.l1a_at(bench.cycle() + L1A_SPACING, bench.frame(target).bx,
                  i < DERAND_DEPTH ? kMatched : kOverflow);
-    if (i >= DERAND_DEPTH) refused = target;
   }
-  bench.run(4 * L1A_SPACING);
-  if (refused >= 0 && !bench.stopped()) {
-    if (bench.words_accepted() != RECORD_WORDS - 1)
-      bench.score().fail(-1, "scenario", "first record not held before its last word");
-    bench.release_cycle = bench.cycle() + L1A_SPACING;
-    bench.l1a_at(bench.release_cycle, bench.frame(refused).bx, kMatched);
+  for (int delay = 0; delay <= TAKE_DELAY + 1 && !bench.stopped(); ++delay) {
+    bench.run(4 * L1A_SPACING);
+    if (bench.words_accepted() != RECORD_WORDS - 1 || bench.records_pending() != DERAND_DEPTH)
+      bench.score().fail(-1, "scenario", "derandomizer not full with the head record held");
+    const int target = bench.fresh_frame();
+    if (target < 0) break;
+    const int64_t at = bench.cycle() + L1A_SPACING;
+    const bool in_time = delay <= TAKE_DELAY;
+    bench.release_cycle = at + delay;
+    bench.l1a_at(at, bench.frame(target).bx, in_time ? kMatched : kOverflow);
+    bench.run_to(bench.release_cycle + 1);
+    bench.release_cycle = INT64_MAX;
+
+    // Take the entry the refused L1A could not use
+    if (!in_time) {
+      const int refill = bench.fresh_frame();
+      if (refill >= 0) bench.l1a_at(bench.cycle() + L1A_SPACING, bench.frame(refill).bx, kMatched);
+    }
   }
   bench.hold_last_word = false;
 
@@ -914,7 +953,7 @@ void random_test(Bench& bench, int events) {
     const int levels[] = {0, 1, 2, 3, 3, 4, 5, 8, 11, 12, 15};
     bench.threshold = levels[bench.below(11)];
 
-    if (pick < 55) {
+    if (pick < 47) {
       // Mixed traffic
       const double rates[] = {0.02, 0.05, 0.1, 0.3};
       const double ready[] = {1.0, 0.8, 0.5, 0.2, 0.05};
@@ -922,6 +961,13 @@ void random_test(Bench& bench, int events) {
       bench.ready_probability = ready[bench.below(5)];
       const int64_t end = bench.cycle() + 1000 + bench.below(4000);
       while (bench.cycle() < end && bench.l1a_count() < events && !bench.stopped()) bench.step();
+    } else if (pick < 55) {
+      // Derandomizer kept full, busy ignored
+      bench.traffic.honor_busy = false;
+      bench.traffic.rate = 1.0;
+      bench.traffic.recent = 80;
+      bench.ready_probability = 0.2 + 0.1 * bench.below(4);
+      bench.run(600 + bench.below(1200));
     } else if (pick < 65) {
       // Sink stalled past the ring turnover
       bench.ready_probability = 0.7;
