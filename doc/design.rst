@@ -212,6 +212,22 @@ tau, centre ``(e, p)``:
 Seeds of one kind in one column are at least two apart in phi, so they travel
 on ``N_PHI / 2`` lanes, lane ``p / 2``.
 
+Sorting
+-------
+
+Each list is kept by one instance of ``zvj_sort_topk``. Per cycle the
+column's candidates go through a bitonic network, one compare-exchange level
+per stage, that reduces them to the column's top ``k`` outside any loop.
+The merge into the running list takes a compare cycle and a select cycle, so
+even and odd columns go to two running lists, which are merged once after
+the event's last column. A list restarts on a column with the first flag or
+a new tag, never on a gap. The final list is loaded into a hold register a
+fixed number of cycles after the last column (``SORT_HOLD``) and stays until
+the next event's load.
+
+Both running lists must see columns of the event, so an event has at least
+two contiguous columns. Every grid of at least 11 eta columns meets this.
+
 Energy sums
 -----------
 
@@ -223,9 +239,24 @@ and the SAT flag marks the event.
 * ``J[p]`` is the sum of the ET fields of the jets at phi ``p`` with ET at
   least ``HT_THRESHOLD``, over every jet of the event, not only the twelve
   sent. HT is the sum of ``J[p]``.
-* Constants, for phi centres ``phi_p = (p + 1/2) * 2 pi / N_PHI``:
-  ``C[p] = round(32768 cos phi_p)`` and ``S[p] = round(32768 sin phi_p)``,
-  rounding half away from zero.
+* Constants, for phi centres ``phi_p = (p + 1/2) * 2 pi / N_PHI``, with
+  ``M = N_PHI / 6`` (12 at full size, 4 at 16 x 24). ``N_PHI`` must be a
+  multiple of 12:
+
+  - ``C[p] = round(32768 cos phi_p)`` for ``p < M``, rounding half away from
+    zero,
+  - ``C[M + p] = C[p] - C[M - 1 - p]`` for ``p < M``,
+  - ``C[2M + p] = -C[M - 1 - p]`` for ``p < M``,
+  - ``C[3M + p] = -C[p]`` for ``p < 3M``,
+  - ``S[p] = C[(N_PHI / 4 - 1 - p) mod N_PHI]``.
+
+  Only the first ``M`` values are rounded. The others follow from identities
+  of the exact cosines, so the table keeps every symmetry of the phi grid:
+  mirror images, the half turn and the third of a turn. Any pattern that is
+  symmetric under those rotations then sums to exactly zero, as its exact
+  MET does. Independently rounded constants leave up to 1 GeV on three lanes
+  120 degrees apart at full ET. Each constant is within 1 LSB of
+  ``32768 cos phi_p``.
 * ``X = -(sum of E[p] C[p])`` and ``Y = -(sum of E[p] S[p])``, exact
   integers in units of 2^-16 GeV. For MHT the same with ``J[p]``.
 * CORDIC input: ``x0 = X >>> 8``, ``y0 = Y >>> 8`` (arithmetic shifts, units
@@ -247,11 +278,7 @@ The vectoring CORDIC, on signed integers with arithmetic shifts:
 
 The magnitude target is ``|MET - MET_double| <= 0.25 GeV + 0.2 %`` of the
 double-precision magnitude of the same calibrated, clamped towers with exact
-cosines. The CORDIC alone stays well inside it. The rounding of the 16-bit
-constants does not: three lanes 120 degrees apart (phi ``p``, ``p+24``,
-``p+48``), every tower at ET 1022, give an exact MET of zero but a computed
-MET of 1.0 GeV, because the rounded constants of the three lanes do not sum
-to zero. Only such symmetric patterns at high ET reach the limit.
+cosines.
 
 Readout
 -------

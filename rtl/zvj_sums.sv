@@ -31,10 +31,11 @@ module zvj_sums
   // EVENT TIMING, cycles after T
   localparam int CAL_LAST = RX_LAT - 1 + CAL_LAT;  // last column at i_col_info
   localparam int JET_LAST = CAL_LAST + WIN_LAT;  // last centre at i_jet_info
-  localparam int VECTOR_LAT = 6;  // last beat to X and Y
+  localparam int SELECT_LAT = 1;  // value register ahead of the vector sums
+  localparam int VECTOR_LAT = 5;  // registered last beat to X and Y
   localparam int CORDIC_LAT = 16;
-  localparam int MET_IN = CAL_LAST + VECTOR_LAT;
-  localparam int MHT_IN = JET_LAST + VECTOR_LAT;
+  localparam int MET_IN = CAL_LAST + SELECT_LAT + VECTOR_LAT;
+  localparam int MHT_IN = JET_LAST + SELECT_LAT + VECTOR_LAT;
   localparam int MET_CAPTURE = MET_IN + CORDIC_LAT;
   localparam int MHT_CAPTURE = MHT_IN + CORDIC_LAT;  // o_sums loaded, valid from the next cycle
   localparam int SUMS_READ = FRAME_LAST;  // sums beat of frame_tx
@@ -77,6 +78,30 @@ module zvj_sums
     end
   end
 
+  // SELECTED VALUES
+  // The snapshot mux, threshold compare and phi match take most of a cycle
+  // from the unit inputs, so their result is registered before the
+  // accumulators.
+  col_info_t                           met_info_r;
+  col_info_t                           mht_info_r;
+  logic      [N_PHI-1:0][   TET_W-1:0] tower_value_r;
+  logic      [N_PHI-1:0][JET_ET_W-1:0] jet_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      met_info_r <= '0;
+      mht_info_r <= '0;
+    end else begin
+      met_info_r <= i_col_info;
+      mht_info_r <= i_jet_info;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tower_value_r <= tower_value;
+    jet_value_r   <= jet_value;
+  end
+
   // VECTOR SUMS
   logic                       met_valid;
   tag_t                       met_tag;
@@ -98,8 +123,8 @@ module zvj_sums
   ) u_met_vector (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_info (i_col_info),
-      .i_value(tower_value),
+      .i_info (met_info_r),
+      .i_value(tower_value_r),
       .o_valid(met_valid),
       .o_tag  (met_tag),
       .o_x    (met_x),
@@ -116,8 +141,8 @@ module zvj_sums
   ) u_mht_vector (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_info (i_jet_info),
-      .i_value(jet_value),
+      .i_info (mht_info_r),
+      .i_value(jet_value_r),
       .o_valid(mht_valid),
       .o_tag  (mht_tag),
       .o_x    (mht_x),

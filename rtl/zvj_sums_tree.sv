@@ -1,10 +1,10 @@
-// Pipelined signed adder tree with a fixed latency.
+// Pipelined signed carry-save adder tree with a fixed latency.
 
 module zvj_sums_tree #(
     parameter int N_IN  = 36,
     parameter int IN_W  = 33,
     parameter int OUT_W = 39,
-    parameter int LAT   = 3    // register stages, input to o_sum
+    parameter int LAT   = 2    // register stages, input to o_sum
 ) (
     input  logic                              i_clk,
     input  logic        [ N_IN-1:0][IN_W-1:0] i_data,  // two's complement
@@ -12,96 +12,103 @@ module zvj_sums_tree #(
 );
 
   // TREE SHAPE
-  localparam int LEVELS = (N_IN > 1) ? $clog2(N_IN) : 0;
-  localparam int REG_LEVELS = (LAT < LEVELS) ? LAT : LEVELS;
-  localparam int PAD = LAT - REG_LEVELS;
-
+  // Every level turns each group of three vectors into a sum and a carry
+  // vector, until two are left for the one carry-propagate add. All vectors
+  // are OUT_W wide and taken modulo 2^OUT_W, which is exact because the
+  // caller sizes OUT_W for the final result.
   function automatic int count_at(int level);
     int count = N_IN;
-    for (int step = 0; step < level; step++) count = (count + 1) / 2;
+    for (int step = 0; step < level; step++) count = 2 * (count / 3) + count % 3;
     return count;
   endfunction
 
-  // Widths stop growing at OUT_W. The sums are then taken modulo 2^OUT_W,
-  // which is exact because the caller sizes OUT_W for the final result.
-  function automatic int width_at(int level);
-    return (IN_W + level < OUT_W) ? IN_W + level : OUT_W;
+  function automatic int compress_levels();
+    int levels = 0;
+    while (count_at(levels) > 2) levels++;
+    return levels;
   endfunction
 
+  localparam int LEVELS = compress_levels();
+  localparam int REG_LEVELS = (LAT - 1 < LEVELS) ? LAT - 1 : LEVELS;
+  localparam int PAD = LAT - 1 - REG_LEVELS;
+  localparam int ROOT_COUNT = count_at(LEVELS);
+
+  // The carry-propagate add has a stage of its own. The compression levels
+  // share the stages before it evenly.
   function automatic bit registered_at(int level);
     return (level * REG_LEVELS) / LEVELS != ((level - 1) * REG_LEVELS) / LEVELS;
   endfunction
 
-  // LEVELS
+  // COMPRESSION
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     localparam int COUNT = count_at(level);
-    localparam int W = width_at(level);
 
-    logic [COUNT-1:0][W-1:0] node;
+    logic [COUNT-1:0][OUT_W-1:0] node;
 
     if (level == 0) begin : g_in
-      assign node = i_data;
-    end else begin : g_add
+      for (genvar index = 0; index < N_IN; index++) begin : g_extend
+        assign node[index] = unsigned'(OUT_W'(signed'(i_data[index])));
+      end
+    end else begin : g_compress
       localparam int PREV_COUNT = count_at(level - 1);
-      localparam int PREV_W = width_at(level - 1);
+      localparam int TRIPLES = PREV_COUNT / 3;
 
-      logic [PREV_COUNT-1:0][W-1:0] operand;
-      logic [COUNT-1:0][W-1:0] sum;
+      logic [PREV_COUNT-1:0][OUT_W-1:0] operand;
+      logic [COUNT-1:0][OUT_W-1:0] reduced;
 
-      if (W > PREV_W) begin : g_operand_extend
-        for (genvar index = 0; index < PREV_COUNT; index++) begin : g_operand
-          logic [PREV_W-1:0] value;
+      assign operand = g_level[level-1].node;
 
-          assign value = g_level[level-1].node[index];
-          assign operand[index] = {value[PREV_W-1], value};
-        end
-      end else begin : g_operand_same
-        assign operand = g_level[level-1].node;
+      for (genvar index = 0; index < TRIPLES; index++) begin : g_triple
+        logic [OUT_W-1:0] first;
+        logic [OUT_W-1:0] second;
+        logic [OUT_W-1:0] third;
+        logic [OUT_W-1:0] majority;
+
+        assign first = operand[3*index];
+        assign second = operand[3*index+1];
+        assign third = operand[3*index+2];
+        assign majority = (first & second) | (first & third) | (second & third);
+        assign reduced[2*index] = first ^ second ^ third;
+        assign reduced[2*index+1] = majority << 1;
       end
 
-      for (genvar index = 0; index < COUNT; index++) begin : g_node
-        if (2 * index + 1 < PREV_COUNT) begin : g_pair
-          assign sum[index] = operand[2*index] + operand[2*index+1];
-        end else begin : g_single
-          assign sum[index] = operand[2*index];
-        end
+      for (genvar index = 3 * TRIPLES; index < PREV_COUNT; index++) begin : g_pass
+        assign reduced[index-TRIPLES] = operand[index];
       end
 
       if (registered_at(level)) begin : g_reg
-        always_ff @(posedge i_clk) node <= sum;
+        always_ff @(posedge i_clk) node <= reduced;
       end else begin : g_comb
-        assign node = sum;
+        assign node = reduced;
       end
     end
   end
 
-  // OUTPUT PADDING
-  localparam int LAST_W = width_at(LEVELS);
+  // FINAL ADD
+  logic [OUT_W-1:0] root;
+  logic [OUT_W-1:0] sum_r[PAD+1];
 
-  logic [LAST_W-1:0] root;
-  logic [ OUT_W-1:0] pad_r[PAD+1];
-
-  assign root = g_level[LEVELS].node[0];
-
-  if (LAST_W < OUT_W) begin : g_out_extend
-    assign pad_r[0] = {{(OUT_W - LAST_W) {root[LAST_W-1]}}, root};
-  end else begin : g_out_full
-    assign pad_r[0] = root;
+  if (ROOT_COUNT == 2) begin : g_root_pair
+    assign root = g_level[LEVELS].node[0] + g_level[LEVELS].node[1];
+  end else begin : g_root_single
+    assign root = g_level[LEVELS].node[0];
   end
+
+  always_ff @(posedge i_clk) sum_r[0] <= root;
 
   for (genvar stage = 1; stage <= PAD; stage++) begin : g_pad
-    always_ff @(posedge i_clk) pad_r[stage] <= pad_r[stage-1];
+    always_ff @(posedge i_clk) sum_r[stage] <= sum_r[stage-1];
   end
 
-  assign o_sum = signed'(pad_r[PAD]);
+  assign o_sum = signed'(sum_r[PAD]);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (LAT >= 1 || LEVELS == 0)
-    else $fatal(1, "zvj_sums_tree needs at least one stage for %0d inputs", N_IN);
-    assert (OUT_W >= IN_W)
-    else $fatal(1, "zvj_sums_tree output narrower than its inputs");
+    assert (LAT >= 1)
+    else $fatal(1, "zvj_sums_tree needs at least one stage");
+    assert (N_IN >= 1 && OUT_W >= IN_W)
+    else $fatal(1, "zvj_sums_tree needs an input and an output at least as wide");
   end
 `endif
 

@@ -26,16 +26,17 @@ module zvj_sums_vector
 );
 
   // PARAMETERS
-  localparam int LAT = 6;  // last column to o_valid
+  localparam int LAT = 5;  // last column to o_valid
   localparam int ACC_W = VALUE_W + $clog2(N_ETA);
   localparam int FOLD_W = ACC_W + 2;
   localparam int GROUPS = N_PHI / 4;
   localparam int HALF = N_PHI / 2;
+  localparam int SIXTH = N_PHI / 6;  // phi bins in 60 degrees
   localparam int CONST_W = 15;  // |C| and |S| below 2^15
   localparam int CONST_LOW_W = 8;
   localparam int TERM_W = FOLD_W + CONST_W;
   localparam int TERMS = 2 * GROUPS;
-  localparam int TREE_LAT = 3;
+  localparam int TREE_LAT = 2;
   localparam int TOTAL_LAT = LAT - 1;
   localparam real PI = 3.14159265358979323846;
 
@@ -44,12 +45,43 @@ module zvj_sums_vector
     return (value < 0.0) ? -$rtoi(-value + 0.5) : $rtoi(value + 0.5);
   endfunction
 
-  function automatic int cos_const(int phi);
+  // Only the cosines of the first 60 degrees are rounded. The rest come from
+  // identities of the exact cosines, so a pattern that is symmetric under a
+  // third of a turn sums to exactly zero.
+  function automatic int rounded_cos(int phi);
     return round_away(32768.0 * $cos((real'(phi) + 0.5) * 2.0 * PI / real'(N_PHI)));
   endfunction
 
+  function automatic int cos_const(int phi);
+    int index = phi % N_PHI;
+    int sign = 1;
+    int value;
+    if (index < 0) index += N_PHI;
+    if (index >= 3 * SIXTH) begin
+      index -= 3 * SIXTH;
+      sign = -1;
+    end
+    if (index < SIXTH) value = rounded_cos(index);
+    else if (index < 2 * SIXTH)
+      value = rounded_cos(index - SIXTH) - rounded_cos(2 * SIXTH - 1 - index);
+    else value = -rounded_cos(3 * SIXTH - 1 - index);
+    return sign * value;
+  endfunction
+
   function automatic int sin_const(int phi);
-    return round_away(32768.0 * $sin((real'(phi) + 0.5) * 2.0 * PI / real'(N_PHI)));
+    return cos_const(N_PHI / 4 - 1 - phi);
+  endfunction
+
+  function automatic bit constants_close();
+    bit close = 1'b1;
+    for (int phi = 0; phi < N_PHI; phi++) begin
+      real angle = (real'(phi) + 0.5) * 2.0 * PI / real'(N_PHI);
+      real cos_error = real'(cos_const(phi)) - 32768.0 * $cos(angle);
+      real sin_error = real'(sin_const(phi)) - 32768.0 * $sin(angle);
+      close &= cos_error > -1.0 && cos_error < 1.0;
+      close &= sin_error > -1.0 && sin_error < 1.0;
+    end
+    return close;
   endfunction
 
   // Lanes g, HALF-1-g, HALF+g and N_PHI-1-g have the same |C| and |S|, so
@@ -181,10 +213,24 @@ module zvj_sums_vector
   initial begin
     assert (N_PHI % 4 == 0)
     else $fatal(1, "zvj_sums_vector folds four lanes and needs N_PHI divisible by 4");
+    assert (N_PHI % 6 == 0)
+    else
+      $fatal(
+          1, "zvj_sums_vector derives its constants from 60 degrees and needs N_PHI divisible by 6"
+      );
+    assert (constants_close())
+    else
+      $fatal(
+          1,
+          "zvj_sums_vector phi constants are more than 1 LSB from the cosines at N_PHI=%0d",
+          N_PHI
+      );
     assert (fold_exact())
     else $fatal(1, "zvj_sums_vector phi constants are not symmetric at N_PHI=%0d", N_PHI);
     assert (XY_W >= TERM_W && TOTAL_W >= ACC_W)
     else $fatal(1, "zvj_sums_vector output widths too small");
+    assert (LAT == 3 + TREE_LAT)
+    else $fatal(1, "zvj_sums_vector stages do not add up to its latency");
   end
 `endif
 

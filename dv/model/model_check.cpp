@@ -63,19 +63,53 @@ int angle_error(uint32_t angle, double radians) {
 
 // CONSTANTS
 
-void check_constants() {
-  for (const Grid& grid : kGrids) {
-    for (int p = 0; p < grid.n_phi; ++p) {
-      const int32_t c = cos_const(p, grid.n_phi);
-      const int32_t s = sin_const(p, grid.n_phi);
-      const std::string at = grid_name(grid) + " p=" + std::to_string(p);
-      check(c >= -32768 && c <= 32767, "C[p] fits 16 bits signed, " + at);
-      check(s >= -32768 && s <= 32767, "S[p] fits 16 bits signed, " + at);
-      const double angle = (p + 0.5) * 2.0 * kPi / grid.n_phi;
-      check(std::fabs(c - 32768.0 * std::cos(angle)) <= 0.5, "C[p] rounding, " + at);
-      check(std::fabs(s - 32768.0 * std::sin(angle)) <= 0.5, "S[p] rounding, " + at);
+void check_phi_table(int n_phi) {
+  const int m = n_phi / 6;
+  const std::string grid = "N_PHI=" + std::to_string(n_phi);
+  std::vector<int32_t> c(n_phi), s(n_phi);
+  for (int p = 0; p < n_phi; ++p) {
+    c[p] = cos_const(p, n_phi);
+    s[p] = sin_const(p, n_phi);
+  }
+
+  // Range and accuracy
+  for (int p = 0; p < n_phi; ++p) {
+    const std::string at = grid + " p=" + std::to_string(p);
+    check(c[p] >= -32768 && c[p] <= 32767, "C[p] fits 16 bits signed, " + at);
+    check(s[p] >= -32768 && s[p] <= 32767, "S[p] fits 16 bits signed, " + at);
+    const double angle = (p + 0.5) * 2.0 * kPi / n_phi;
+    check(std::fabs(c[p] - 32768.0 * std::cos(angle)) <= 1.0, "C[p] within 1 LSB, " + at);
+    check(std::fabs(s[p] - 32768.0 * std::sin(angle)) <= 1.0, "S[p] within 1 LSB, " + at);
+    if (p < m) {
+      check(std::fabs(c[p] - 32768.0 * std::cos(angle)) <= 0.5, "C[p] rounding, " + at);
     }
   }
+
+  // Mirror images and half turn
+  for (int p = 0; p < n_phi; ++p) {
+    const std::string at = grid + " p=" + std::to_string(p);
+    check(c[n_phi - 1 - p] == c[p], "C mirror about phi 0, " + at);
+    check(s[n_phi - 1 - p] == -s[p], "S mirror about phi 0, " + at);
+    check(c[(3 * m - 1 - p + n_phi) % n_phi] == -c[p], "C mirror about 90 degrees, " + at);
+    check(s[(3 * m - 1 - p + n_phi) % n_phi] == s[p], "S mirror about 90 degrees, " + at);
+    check(s[p] == c[(3 * m / 2 - 1 - p + n_phi) % n_phi], "S from C at the quarter turn, " + at);
+  }
+
+  // Lane sets that cancel exactly
+  for (int p = 0; p < 3 * m; ++p) {
+    const std::string at = grid + " p=" + std::to_string(p);
+    check(c[p] + c[p + 3 * m] == 0, "C sums to zero at 180 degrees, " + at);
+    check(s[p] + s[p + 3 * m] == 0, "S sums to zero at 180 degrees, " + at);
+  }
+  for (int p = 0; p < 2 * m; ++p) {
+    const std::string at = grid + " p=" + std::to_string(p);
+    check(c[p] + c[p + 2 * m] + c[p + 4 * m] == 0, "C sums to zero at 120 degrees, " + at);
+    check(s[p] + s[p + 2 * m] + s[p + 4 * m] == 0, "S sums to zero at 120 degrees, " + at);
+  }
+}
+
+void check_constants() {
+  for (int n_phi = 12; n_phi <= 144; n_phi += 12) check_phi_table(n_phi);
 
   double gain = 1.0;
   for (int i = 0; i < kCordicIterations; ++i) gain *= std::sqrt(1.0 + std::ldexp(1.0, -2 * i));
@@ -588,6 +622,21 @@ void check_cordic() {
       check(angle_error(out.sums.met_phi, expected) <= 2,
             grid_name(grid) + " MET opposite a deposit at phi " + std::to_string(phi));
       check(met_within_target(out.sums.met, 100.0), grid_name(grid) + " MET of a 100 GeV tower");
+    }
+
+    // Three saturated lanes 120 degrees apart
+    for (int first = 0; first < grid.n_phi / 3; ++first) {
+      EventIn three = empty_event(grid);
+      for (int lane = 0; lane < 3; ++lane) {
+        const int phi = first + lane * grid.n_phi / 3;
+        for (int eta = 0; eta < grid.n_eta; ++eta) build_saturated(three, eta, phi, true, true);
+      }
+      const EventOut balanced = run_event(three);
+      const std::string at = grid_name(grid) + " three lanes from phi " + std::to_string(first);
+      check(balanced.sums.met_x == 0 && balanced.sums.met_y == 0, at + ", X and Y are zero");
+      check(balanced.sums.met == 0, at + ", MET is zero");
+      check(balanced.sums.met_double < 1e-6, at + ", double MET is zero");
+      check(balanced.sums.et_total > 0, at + ", total ET is not zero");
     }
 
     // Half ring saturated, the largest MET the grid can make

@@ -384,13 +384,23 @@ void find_tau(const CalEvent& cal, const Thresholds& thr, const Tables& tab,
 // CORDIC AND PHI CONSTANTS
 
 int32_t cos_const(int phi, int n_phi) {
+  assert(n_phi % 12 == 0 && phi >= 0 && phi < n_phi);
+  const int m = n_phi / 6;
+
+  // Only the first sixth is rounded. The rest comes from identities of the exact cosines, so
+  // the table keeps the mirror, half-turn and third-of-a-turn symmetries of the phi grid.
+  if (phi >= 3 * m) return -cos_const(phi - 3 * m, n_phi);
+  if (phi >= 2 * m) return -cos_const(3 * m - 1 - phi, n_phi);
+  if (phi >= m) return cos_const(phi - m, n_phi) - cos_const(2 * m - 1 - phi, n_phi);
+
   const double angle = (phi + 0.5) * 2.0 * kPi / n_phi;
   return int32_t(std::round(32768.0 * std::cos(angle)));
 }
 
 int32_t sin_const(int phi, int n_phi) {
-  const double angle = (phi + 0.5) * 2.0 * kPi / n_phi;
-  return int32_t(std::round(32768.0 * std::sin(angle)));
+  assert(n_phi % 12 == 0 && phi >= 0 && phi < n_phi);
+  const int mirror = ((n_phi / 4 - 1 - phi) % n_phi + n_phi) % n_phi;
+  return cos_const(mirror, n_phi);
 }
 
 int32_t cordic_angle_const(int i) {
