@@ -62,7 +62,8 @@ Bench::Bench(const Options& options, VerilatedContext* context)
       dut_(new Vzvj_top(context)),
       traffic_(options.seed ^ 0x5A5A),
       upstream_rng_(options.seed * 31 + 11),
-      sink_rng_(options.seed * 17 + 3) {
+      sink_rng_(options.seed * 17 + 3),
+      required_(options.required) {
   if (options.daq_stall_burst) burst_start_ = uniform(sink_rng_, static_cast<uint32_t>(options.daq_stall_burst));
   if (!options.known_issues.empty() && !known_.load(options.known_issues)) {
     std::cerr << "zvj_sim: cannot read " << options.known_issues << "\n";
@@ -626,6 +627,40 @@ void Bench::tally(const Expected& entry) {
     flags_["trailer errors"] += lane.state == zvj::LaneState::kTrailerError;
   }
   flags_["jets"] += static_cast<int>(entry.out.jets.size());
+  tally_isolation(entry);
+}
+
+void Bench::tally_isolation(const Expected& entry) {
+  const zvj::Tables& tables = entry.event.in.tab;
+  const std::vector<zvj::Cluster>* lists[2] = {&entry.out.eg, &entry.out.tau};
+  const std::array<std::array<uint16_t, 16>, 8>* luts[2] = {&tables.eg_iso_lut, &tables.tau_iso_lut};
+  for (int kind = 0; kind < 2; ++kind) {
+    IsolationCount& count = isolation_[kind];
+    for (const zvj::Cluster& cluster : *lists[kind]) {
+      const uint32_t limit = (*luts[kind])[cluster.eta * 8 / kNEta][std::min<uint32_t>(cluster.et >> 4, 15)];
+      ++(cluster.iso ? count.isolated : count.not_isolated);
+      count.at_limit += cluster.isolation == limit;
+      count.above_limit += cluster.isolation == limit + 1;
+    }
+  }
+}
+
+// A run that asks for isolation must see both outcomes of every kind and
+// clusters on both sides of a table entry.
+void Bench::report_isolation() {
+  const bool required = std::find(required_.begin(), required_.end(), "isolation") != required_.end();
+  for (const IsolationCount& count : isolation_) {
+    if (!required && count.isolated + count.not_isolated == 0) continue;
+    std::printf("zvj_sim: isolation %s: %llu isolated, %llu not isolated, %llu at the table entry, %llu one above it\n",
+                count.name, static_cast<unsigned long long>(count.isolated),
+                static_cast<unsigned long long>(count.not_isolated), static_cast<unsigned long long>(count.at_limit),
+                static_cast<unsigned long long>(count.above_limit));
+    if (!required) continue;
+    if (count.isolated == 0) fail_interface(std::string("no isolated ") + count.name + " cluster");
+    if (count.not_isolated == 0) fail_interface(std::string("no non-isolated ") + count.name + " cluster");
+    if (count.at_limit == 0) fail_interface(std::string("no ") + count.name + " cluster at its table entry");
+    if (count.above_limit == 0) fail_interface(std::string("no ") + count.name + " cluster one above its table entry");
+  }
 }
 
 int Bench::finish() {
@@ -666,7 +701,9 @@ int Bench::finish() {
   const std::map<std::string, uint64_t> reached = {
       {"matched", outcomes_[kMatched]}, {"unmatched", outcomes_[kUnmatched]}, {"duplicate", outcomes_[kDuplicate]},
       {"too_old", outcomes_[kTooOld]},  {"overflow", outcomes_[kOverflow]},   {"busy", busy_cycles_}};
-  for (const std::string& name : options_.required) {
+  report_isolation();
+  for (const std::string& name : required_) {
+    if (name == "isolation") continue;
     const auto found = reached.find(name);
     if (found == reached.end())
       fail_interface("unknown outcome '" + name + "' in --require");

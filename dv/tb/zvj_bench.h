@@ -34,6 +34,7 @@ class Bench {
   bool load_table(uint64_t cycle, uint32_t address, int words, const std::string& path);
   void l1a(uint64_t cycle, uint32_t bx) { l1a_.push_back({cycle, bx}); }
   void daq_ready_percent(int percent) { ready_percent_ = percent; }
+  void require(const std::string& outcome) { required_.push_back(outcome); }
 
   // RUN
   void run_to(uint64_t cycle);
@@ -45,6 +46,7 @@ class Bench {
   uint64_t cycle() const { return cycle_; }
   bool record_open() const { return record_word_ > 0; }
   size_t records_waiting() const { return records_.size(); }
+  const RegModel& registers() const { return regs_; }
 
  private:
   void tick();
@@ -61,6 +63,8 @@ class Bench {
   void frame_done();
   void check_accuracy(const Expected& entry);
   void tally(const Expected& entry);
+  void tally_isolation(const Expected& entry);
+  void report_isolation();
   void fail_interface(const std::string& text);
   void fail_register(const std::string& text);
   bool in_reset(uint64_t cycle) const;
@@ -145,6 +149,7 @@ class Bench {
   size_t peak_records_ = 0;
 
   // RESULTS
+  std::vector<std::string> required_;
   int passed_ = 0;
   int failed_ = 0;
   int interface_failures_ = 0;
@@ -172,6 +177,16 @@ class Bench {
   Accuracy met_{"MET", 1024 + 48};
   Accuracy mht_{"MHT", 1024 + 85};
   int accuracy_failures_ = 0;
+
+  // ISOLATION, sent e/gamma and tau clusters
+  struct IsolationCount {
+    const char* name;
+    uint64_t isolated = 0;
+    uint64_t not_isolated = 0;
+    uint64_t at_limit = 0;     // isolation equals the table entry
+    uint64_t above_limit = 0;  // isolation is the table entry plus one
+  };
+  std::array<IsolationCount, 2> isolation_{{{"e/gamma"}, {"tau"}}};
 };
 
 bool run_scenario(Bench& bench, const Options& options);

@@ -510,6 +510,266 @@ class Scenario {
     }
   }
 
+  // ISOLATION
+
+  // Seeds sit above every ring tower, so ring energy never forms a cluster of
+  // its own unless it is saturated.
+  static constexpr uint32_t kIsoEgSeed = 12;
+  static constexpr uint32_t kIsoTauSeed = 24;
+  static constexpr uint32_t kRingEmMax = kIsoEgSeed - 1;
+  static constexpr uint32_t kRingEtMax = kIsoTauSeed - 1;
+  static constexpr uint32_t kCoreRawMax = zvj::kRawMax - 1;
+  static constexpr int kIsoSpacing = 9;  // 9 x 9 windows of two candidates never meet
+
+  enum class Saturation { kNone, kCentre, kNeighbour, kRing };
+
+  struct Candidate {
+    int eta;
+    int phi;
+  };
+
+  using Offset = std::pair<int, int>;  // eta, phi
+
+  // Every ring offset of one radius, walked in a shuffled order so that a run
+  // covers all of them.
+  struct RingOffsets {
+    std::vector<Offset> list;
+    size_t next = 0;
+    std::set<Offset> placed;  // inside the grid at least once
+  };
+
+  RingOffsets ring_offsets(int radius) {
+    RingOffsets offsets;
+    for (int d_eta = -radius; d_eta <= radius; ++d_eta)
+      for (int d_phi = -radius; d_phi <= radius; ++d_phi)
+        if (std::abs(d_eta) > 1 || std::abs(d_phi) > 1) offsets.list.push_back({d_eta, d_phi});
+    for (size_t index = offsets.list.size() - 1; index > 0; --index)
+      std::swap(offsets.list[index], offsets.list[uniform(rng_, static_cast<uint32_t>(index + 1))]);
+    return offsets;
+  }
+
+  static int sign(int value) { return (value > 0) - (value < 0); }
+
+  static int phi_distance(int a, int b) {
+    const int forward = ((a - b) % kNPhi + kNPhi) % kNPhi;
+    return std::min(forward, kNPhi - forward);
+  }
+
+  static bool inside(int eta) { return eta >= 0 && eta < kNEta; }
+
+  static void put_tower(zvj::EventIn& in, int eta, int phi, uint32_t em, uint32_t had) {
+    if (inside(eta)) zvj::set_tower(in, eta, (phi % kNPhi + kNPhi) % kNPhi, em, had);
+  }
+
+  bool isolation_position(const std::vector<Candidate>& placed, Candidate& candidate) {
+    for (int attempt = 0; attempt < 40; ++attempt) {
+      candidate = {random_eta(), random_lane()};
+      const uint32_t where = uniform(rng_, 4);
+      if (where == 0) {
+        const int depth = static_cast<int>(uniform(rng_, 0, 2));
+        candidate.eta = uniform(rng_, 2) ? depth : kNEta - 1 - depth;
+      } else if (where == 1) {
+        candidate.phi = (kNPhi - 3 + static_cast<int>(uniform(rng_, 0, 5))) % kNPhi;
+      }
+      bool clear = true;
+      for (const Candidate& other : placed)
+        if (std::abs(candidate.eta - other.eta) < kIsoSpacing && phi_distance(candidate.phi, other.phi) < kIsoSpacing)
+          clear = false;
+      if (clear) return true;
+    }
+    return false;
+  }
+
+  // A free ET bin in the candidate's eta bin, shared by both kinds because
+  // most candidates make an e/gamma and a tau cluster.
+  int isolation_bin(std::array<uint32_t, 8>& used, int eta, bool tau) {
+    uint32_t& cells = used[eta * 8 / kNEta];
+    std::vector<int> free;
+    for (int bin = tau ? 1 : 0; bin < 16; ++bin)
+      if (!((cells >> bin) & 1)) free.push_back(bin);
+    const int bin = free.empty() ? static_cast<int>(uniform(rng_, tau ? 1 : 0, 15))
+                                 : free[uniform(rng_, static_cast<uint32_t>(free.size()))];
+    cells |= 1u << bin;
+    return bin;
+  }
+
+  // Narrow EM deposit (e/gamma) or hadronic deposit (tau) with an optional
+  // core neighbour, and ring energy in one quadrant only.
+  void place_candidate(zvj::EventIn& in, const Candidate& at, bool tau, int bin, Saturation saturation) {
+    // CORE
+    const uint32_t seed = tau ? kIsoTauSeed : kIsoEgSeed;
+    const uint32_t total = uniform(rng_, std::max<uint32_t>(16 * bin, seed), bin == 15 ? 600 : 16 * bin + 15);
+    const uint32_t least = total > kCoreRawMax ? total - kCoreRawMax : 0;
+    const uint32_t most = std::min((total - 1) / 2, total - seed);
+    const uint32_t neighbour = least == 0 && uniform(rng_, 2) ? 0 : uniform(rng_, least, std::max(least, most));
+    const uint32_t centre = total - neighbour;
+    uint32_t centre_em = centre;
+    uint32_t centre_had = uniform(rng_, 0, 3);
+    uint32_t neighbour_em = neighbour;
+    uint32_t neighbour_had = 0;
+    if (tau) {
+      centre_em = uniform(rng_, 0, centre / 4);
+      centre_had = centre - centre_em;
+      neighbour_em = neighbour * centre_em / centre;
+      neighbour_had = neighbour - neighbour_em;
+    }
+
+    Offset beside;
+    do {
+      beside = {static_cast<int>(uniform(rng_, 3)) - 1, static_cast<int>(uniform(rng_, 3)) - 1};
+    } while ((beside.first == 0 && beside.second == 0) || !inside(at.eta + beside.first));
+
+    if (saturation == Saturation::kCentre && tau) {
+      centre_had = zvj::kRawMax;
+    } else if (saturation == Saturation::kCentre) {
+      centre_em = zvj::kRawMax;
+    } else if (saturation == Saturation::kNeighbour) {
+      // The neighbour saturates in the other part. A tau centre must then
+      // stay ahead of the neighbour's 511 of ET to remain the seed.
+      if (tau) {
+        centre_em = 100;
+        centre_had = 450;
+        neighbour_em = zvj::kRawMax;
+        neighbour_had = 0;
+      } else {
+        neighbour_had = zvj::kRawMax;
+      }
+    }
+    put_tower(in, at.eta, at.phi, centre_em, centre_had);
+    if (neighbour_em || neighbour_had)
+      put_tower(in, at.eta + beside.first, at.phi + beside.second, neighbour_em, neighbour_had);
+
+    // RING
+    RingOffsets& offsets = tau ? tau_ring_ : eg_ring_;
+    // An offset that falls off the grid is tried again on the next candidate
+    const Offset first = offsets.list[offsets.next % offsets.list.size()];
+    if (inside(at.eta + first.first)) ++offsets.next;
+    std::vector<Offset> ring = {first};
+    std::vector<Offset> quadrant;
+    for (const Offset& offset : offsets.list)
+      if (offset != first && sign(offset.first) == sign(first.first) && sign(offset.second) == sign(first.second))
+        quadrant.push_back(offset);
+    for (uint32_t extra = uniform(rng_, 0, 3); extra > 0 && !quadrant.empty(); --extra) {
+      const uint32_t pick = uniform(rng_, static_cast<uint32_t>(quadrant.size()));
+      ring.push_back(quadrant[pick]);
+      quadrant.erase(quadrant.begin() + pick);
+    }
+
+    std::vector<Offset> placed;
+    for (const Offset& offset : ring) {
+      if (!inside(at.eta + offset.first)) continue;
+      const uint32_t et = uniform(rng_, 1, kRingEtMax);
+      const uint32_t em = uniform(rng_, 0, std::min(et, kRingEmMax));
+      put_tower(in, at.eta + offset.first, at.phi + offset.second, em, et - em);
+      placed.push_back(offset);
+      offsets.placed.insert(offset);
+    }
+    if (saturation == Saturation::kRing && !placed.empty()) {
+      const Offset hot = placed[uniform(rng_, static_cast<uint32_t>(placed.size()))];
+      const uint32_t part = uniform(rng_, 3);
+      zvj::build_saturated(in, at.eta + hot.first, (at.phi + hot.second + kNPhi) % kNPhi, part != 1, part != 0);
+    }
+  }
+
+  zvj::EventIn isolation_event(int event) {
+    zvj::EventIn in = blank();
+
+    // Low background below every seed
+    if (event % 2)
+      for (int eta = 0; eta < kNEta; ++eta)
+        for (int phi = 0; phi < kNPhi; ++phi)
+          if (uniform(rng_, 8) == 0) zvj::set_tower(in, eta, phi, uniform(rng_, 0, 2), uniform(rng_, 0, 2));
+
+    const int wanted = kNEta >= 32 ? static_cast<int>(uniform(rng_, 5, 8)) : static_cast<int>(uniform(rng_, 2, 4));
+    std::vector<Candidate> placed;
+    std::array<uint32_t, 8> used{};
+    for (int index = 0; index < wanted; ++index) {
+      Candidate candidate{};
+      if (!isolation_position(placed, candidate)) break;
+      placed.push_back(candidate);
+      const bool tau = (event + index) % 2;
+
+      // Every fourth event has no saturated tower
+      Saturation saturation = Saturation::kNone;
+      switch (event % 4 == 3 ? 8 : uniform(rng_, 8)) {
+        case 0:
+          saturation = Saturation::kCentre;
+          break;
+        case 1:
+          saturation = Saturation::kNeighbour;
+          break;
+        case 2:
+        case 3:
+          saturation = Saturation::kRing;
+          break;
+        default:
+          break;
+      }
+
+      // A saturated core puts the cluster in ET bin 15 whatever its energy
+      int bin = 0;
+      if (saturation == Saturation::kCentre || saturation == Saturation::kNeighbour) {
+        used[candidate.eta * 8 / kNEta] |= 1u << 15;
+        bin = static_cast<int>(uniform(rng_, 2, 14));
+      } else {
+        bin = isolation_bin(used, candidate.eta, tau);
+      }
+      place_candidate(in, candidate, tau, bin, saturation);
+    }
+    return in;
+  }
+
+  // One table entry per cell, one below, at or one above the isolation of the
+  // leading sent cluster of that cell. A saturated isolation has no entry
+  // above it and is mostly given the one below.
+  void place_limits(const std::vector<zvj::Cluster>& clusters, uint32_t table) {
+    std::set<uint32_t> cells;
+    for (const zvj::Cluster& cluster : clusters) {
+      const uint32_t eta_bin = static_cast<uint32_t>(cluster.eta * 8 / kNEta);
+      const uint32_t cell = 16 * eta_bin + std::min<uint32_t>(cluster.et >> 4, 15);
+      if (!cells.insert(cell).second) continue;
+      uint32_t limit = cluster.isolation;
+      switch (cluster.isolation == zvj::kIsoMax ? uniform(rng_, 3) % 2 : uniform(rng_, 3)) {
+        case 0:
+          limit -= cluster.isolation > 0 ? 1 : 0;
+          break;
+        case 2:
+          ++limit;
+          break;
+        default:
+          break;
+      }
+      bench_.apb_write(bench_.cycle(), table + 4 * cell, limit);
+    }
+  }
+
+  // One event at a time. The clusters of each event are found by the model
+  // with the registers it will see, then the tables are written around them
+  // with ENABLE clear.
+  void isolation() {
+    bench_.require("isolation");
+    eg_ring_ = ring_offsets(3);
+    tau_ring_ = ring_offsets(4);
+    bench_.apb_write(bench_.cycle(), reg::kEgSeed, kIsoEgSeed);
+    bench_.apb_write(bench_.cycle(), reg::kTauSeed, kIsoTauSeed);
+    for (int event = 0; event < options_.events; ++event) {
+      settle();
+      zvj::EventIn in = isolation_event(event);
+      in.thr = bench_.registers().thresholds();
+      in.tab = bench_.registers().tables();
+      const zvj::EventOut out = zvj::run_event(in);
+
+      bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
+      place_limits(out.eg, reg::kEgIsoLut);
+      place_limits(out.tau, reg::kTauIsoLut);
+      bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
+      settle();
+      send(plan(in));
+    }
+    std::cout << "zvj_sim: ring offsets with energy: e/gamma " << eg_ring_.placed.size() << " of "
+              << eg_ring_.list.size() << ", tau " << tau_ring_.placed.size() << " of " << tau_ring_.list.size() << "\n";
+  }
+
   void gaps() {
     for (int event = 0; event < options_.events; ++event) {
       const uint64_t gap = random_gap();
@@ -774,6 +1034,8 @@ class Scenario {
   zvj::Generator full_;
   uint64_t cursor_;
   uint32_t bx_ = 0;
+  RingOffsets eg_ring_;
+  RingOffsets tau_ring_;
 };
 
 }  // namespace
@@ -807,6 +1069,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"readout_reset", [&] { scenario.readout_reset(); }},
       {"met", [&] { scenario.met(); }},
       {"met_symmetric", [&] { scenario.met_symmetric(); }},
+      {"isolation", [&] { scenario.isolation(); }},
   };
   const auto found = kScenarios.find(options.scenario);
   if (found == kScenarios.end()) {

@@ -16,7 +16,7 @@ void usage() {
                "               [--scenario NAME] [--known-issues FILE] [+verilator+...]\n"
                "               [--l1a-rate 1/N] [--l1a-own-rate 1/N] [--l1a-repeat 1/N] [--l1a-latency CROSSINGS]\n"
                "               [--busy-reaction CROSSINGS] [--daq-stall P] [--daq-stall-burst CYCLES]\n"
-               "               [--require matched|unmatched|duplicate|too_old|overflow|busy]\n";
+               "               [--require matched|unmatched|duplicate|too_old|overflow|busy|isolation]\n";
 }
 
 // A probability as 1/N or as a plain number

@@ -246,7 +246,7 @@ struct Options {
   int busy_reaction = 2;       // crossings
   double daq_stall = -1.0;     // per cycle, negative to use the scenario's value
   uint64_t daq_stall_burst = 0;
-  std::vector<std::string> required;  // readout outcomes the run must reach
+  std::vector<std::string> required;  // outcomes the run must reach
 };
 
 }  // namespace zvj_tb
