@@ -39,11 +39,19 @@ run_one() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
 
   # APPLY
+  # Edits above a drawn line move it, so a line that no longer reads as in
+  # the table is looked up by its text, which must then be unique.
   local text
   text=$(sed -n "${line}p" "$dir/$file")
   if [ "$(echo "$text" | sed 's/^[ \t]*//')" != "$old" ]; then
-    echo "$id GONE    $file:$line no longer reads as in the table"
-    return
+    local found
+    found=$(awk -v old="$old" '{ t = $0; sub(/^[ \t]+/, "", t) } t == old { print FNR }' "$dir/$file")
+    if [ "$(echo "$found" | grep -c .)" != 1 ]; then
+      echo "$id GONE    $file:$line no longer reads as in the table"
+      return
+    fi
+    line=$found
+    text=$(sed -n "${line}p" "$dir/$file")
   fi
   local indent=${text%%[! ]*}
   OLD="$old" NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$dir/$file"
