@@ -1,0 +1,42 @@
+# DESIGN
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= zvj_top
+export DESIGN_NICKNAME ?= zvj
+
+ZVJ_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+ZVJ_RTL  := $(shell sed -e 's/\#.*//' $(ZVJ_ROOT)/rtl/zvj.f)
+
+export VERILOG_FILES = $(addprefix $(ZVJ_ROOT)/,$(ZVJ_RTL))
+export SDC_FILE      = $(ZVJ_ROOT)/syn/zvj.sdc
+
+# FRONTEND
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_DEFINES    = -D SYNTHESIS
+export SYNTH_HIERARCHICAL = 1
+
+# Modules above 1000 gate equivalents keep their boundary. The slang
+# frontend names every instance module after its path, so sta.tcl charges
+# cells to a unit by instance prefix (u_jet/ or u_jet.) and not by module.
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+
+# MEMORIES
+ifneq ($(filter rtl/zvj_ram_sp.sv,$(ZVJ_RTL)),)
+  export VERILOG_DEFINES += -D ZVJ_ASAP7_MACROS
+  export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                            $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+  export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                            $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+endif
+
+# CORNER AND MAPPING
+export CORNER         = WC
+export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FAx1 is a weak cell with inverted outputs, so adders are left to the
+# Kogge-Stone map and ABC.
+export ADDER_MAP_FILE =
+
+# SYNTH_ARGS=-noabc from the environment skips the generic ABC pass before
+# mapping. On zvj_sums it gave the accumulator adders about 260 ps back, at
+# 4 % more cells and 60 % more run time.
+export SYNTH_ARGS ?=
