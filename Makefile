@@ -16,11 +16,11 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
 
-.PHONY: all ci lint elab test mutants clean
+.PHONY: all ci lint elab test mutants synth clean
 
 all: test
 
-ci: lint elab test mutants
+ci: lint elab test coverage mutants
 
 # LINT
 lint:
@@ -41,6 +41,7 @@ elab:
 include dv/sim.mk
 include dv/unit/unit.mk
 include dv/model/model.mk
+include dv/coverage/coverage.mk
 
 test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check
 	bash dv/run_tests.sh
@@ -48,6 +49,10 @@ test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check
 # MUTANTS
 mutants:
 	bash dv/mutants/run.sh
+
+# SYNTHESIS (full size, outside CI)
+synth:
+	bash syn/synth.sh
 
 clean:
 	rm -rf $(BUILD)

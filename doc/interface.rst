@@ -424,7 +424,9 @@ The rules where events meet in the ring and the derandomizer are:
   it can still be matched.
 * A derandomizer entry is taken two cycles after its L1A, when the match
   completes, and is free again from the cycle in which the record's last word
-  is accepted. An L1A in that cycle can use it. ``o_busy`` is registered and
+  is accepted. An L1A whose match completes in that cycle or later can use
+  it, so whether the derandomizer is full is judged two cycles after the
+  L1A, counting the record finished in that cycle as free. ``o_busy`` is registered and
   follows the free count one cycle later, so it rises three cycles after the
   L1A that takes the entry. Upstream must allow for this in its reaction
   time.

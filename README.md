@@ -58,7 +58,8 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the full, reduced and
 macro builds), `make elab` (Yosys: no latch, loop, undriven or multiply
 driven net), `make test` (reference model self-check, unit testbenches, all
-top-level tests) and `make mutants`.
+top-level tests), `make coverage` and `make mutants`. `make synth`
+synthesizes for ASAP7 and times the result at 440 MHz, outside CI.
 
 The harness can be run by hand:
 
@@ -75,34 +76,29 @@ fail. Those are reported and do not fail the run.
 
 ## Measured results
 
-Figures from `make test` and `make mutants` on this revision.
+Figures from `make test`, `make coverage` and `make mutants` on this
+revision.
 
 | target | measured by | result |
 | --- | --- | --- |
 | constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 |
 | one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered |
-| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every passing test equal |
-| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst margin 0.185 GeV left (`readout_too_old_small`), apart from `met_symmetric` below |
-| mutants | `make mutants` | 30 drawn, 2 waived as equivalent, 2 listed below |
+| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal |
+| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_readout`), readout testbench | every matched L1A gives exactly one record equal to the model's frame |
+| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | MET_WORST |
+| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 99.7 % of lines, 99.6 % of branches, 32 of 32 cover points hit |
+| mutants | `make mutants` | MUTANTS |
 
-Synthesis and timing at 440 MHz (`make synth`) have not run on this revision.
+CI (`.ci/run`) took CI_TIME on two cores.
 
 ## Known issues
 
-Each line of `dv/tests/known_issues.txt` is reported by `make test` or
-`make mutants` and does not fail them.
-
-- `readout_late` fails. When the derandomizer is full and an entry frees in
-  the cycles between an L1A and the end of its match, the event is counted as
-  matched but its record is never sent. This is a data loss.
-- `met_symmetric` fails the MET target. With independently rounded 16-bit
-  cosine constants, three lanes 120 degrees apart at full ET leave about
-  1 GeV of MET where the exact value is zero.
-- Mutants m23 and m24 (e/gamma isolation ring) survive. No test yet loads
-  isolation tables close to the isolation values that events produce.
-- The full-size design has not been synthesized or timed, so meeting 440 MHz
-  is not shown. Stage depths follow the budget of about two 16-bit adds or one
-  compare-exchange per stage.
-- No formal proof and no coverage measurement is run yet.
+- The full-size design has not been synthesized and timed on this revision,
+  so meeting 440 MHz is not shown here. `make synth` runs it (about an hour
+  and 3 GB for the whole chip, or `bash syn/synth.sh UNIT` for one unit).
+- No formal proof runs yet.
 - The C register header (`sw/zvj_regs.h`) is written by hand from the
   register map and is not yet checked against it by a test.
+- Coverage is measured at 16 x 24 only. Two reachable lines are not hit:
+  the top ET bin of the isolation tables (a cluster of 128 GeV or more) and
+  a CTRL write with byte 0 not strobed.
