@@ -108,3 +108,18 @@ and the unit testbenches in ``dv/unit/``.
      - Queue depth, snapshot bank and tag width follow from the event
        lifetime over the frame length (2 at 64 x 72, 4 at 16 x 24).
      - ``gaps_small`` and the other 16 x 24 runs, queue and tag assertions
+   * - Three lanes 120 degrees apart at full ET give an exact MET of zero,
+       but independently rounded 16-bit constants leave 1 GeV, beyond the
+       0.25 GeV allowance.
+     - serious
+     - Only the first sixth of the cosine table is rounded. The rest follows
+       from identities of the exact cosines, so symmetric patterns cancel.
+     - ``met_symmetric``, model self-check of the constant table
+   * - With the derandomizer full, an L1A whose entry frees one or two
+       cycles later is matched by the rule of the specification but was refused by
+       a full flag sampled one cycle after the L1A, and its record was lost.
+     - serious
+     - Room is judged in the cycle the match completes, counting a record
+       finished in that cycle as free. Assertions tie every match to exactly
+       one record.
+     - ``readout_late``, readout testbench full-derandomizer cases

@@ -85,11 +85,11 @@ revision.
 | one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered |
 | objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal |
 | readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_readout`), readout testbench | every matched L1A gives exactly one record equal to the model's frame |
-| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | MET_WORST |
+| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.068 GeV (1.750 GeV against 1.682 GeV, `readout_too_old_small`), so every event is at least 0.185 GeV inside the limit; MHT stays inside the same limit |
 | line and branch coverage at least 90 % | `make coverage` (16 x 24) | 99.7 % of lines, 99.6 % of branches, 32 of 32 cover points hit |
-| mutants | `make mutants` | MUTANTS |
+| mutants | `make mutants` | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.tsv`) |
 
-CI (`.ci/run`) took CI_TIME on two cores.
+CI (`.ci/run`) took 22 minutes on two cores.
 
 ## Known issues
 
