@@ -1,7 +1,7 @@
 # Top-level Verilator harness, included from the top Makefile
 
 SIM_VERILATOR ?= verilator
-SIM_TB_SRCS := $(wildcard dv/tb/*.cpp)
+SIM_TB_SRCS := $(filter-out dv/tb/regs_header_check.cpp,$(wildcard dv/tb/*.cpp))
 SIM_MODEL_SRCS := dv/model/zvj_model.cpp dv/model/zvj_gen.cpp
 SIM_CXX_DEPS := $(SIM_TB_SRCS) $(SIM_MODEL_SRCS) $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h)
 SIM_RTL_DEPS := rtl/zvj.f $(wildcard rtl/*.sv)
@@ -29,3 +29,25 @@ build/zvj_sim_small: $(SIM_CXX_DEPS) $(SIM_RTL_DEPS)
 
 sim-test: sim
 	dv/run_tests.sh
+
+# REGISTER HEADER CHECK
+# The C header is compared with the register table of the harness at both grids.
+REGS_HEADER := sw/zvj_regs.h
+REGS_CHECK_SRCS := dv/tb/regs_header_check.cpp dv/tb/zvj_regs.cpp dv/model/zvj_model.cpp
+REGS_CHECK_DEPS := $(REGS_CHECK_SRCS) $(REGS_HEADER) dv/tb/zvj_tb.h dv/model/zvj_model.h
+REGS_CHECK_CXXFLAGS := -std=c++17 -O2 -Wall -Werror -Idv/tb -Idv/model \
+	-DZVJ_REGS_HEADER='"$(abspath $(REGS_HEADER))"'
+
+.PHONY: regs-header-check
+
+regs-header-check: build/regs_header_check build/regs_header_check_small
+	build/regs_header_check
+	build/regs_header_check_small
+
+build/regs_header_check: $(REGS_CHECK_DEPS)
+	@mkdir -p build
+	$(CXX) $(REGS_CHECK_CXXFLAGS) -o $@ $(REGS_CHECK_SRCS)
+
+build/regs_header_check_small: $(REGS_CHECK_DEPS)
+	@mkdir -p build
+	$(CXX) $(REGS_CHECK_CXXFLAGS) $(addprefix -D,$(SIM_SMALL_GRID)) -o $@ $(REGS_CHECK_SRCS)

@@ -641,25 +641,33 @@ void Bench::tally_isolation(const Expected& entry) {
       ++(cluster.iso ? count.isolated : count.not_isolated);
       count.at_limit += cluster.isolation == limit;
       count.above_limit += cluster.isolation == limit + 1;
+
+      // ET bin 15 is reached by clamping here, not by ET >> 4
+      if (cluster.et >= 256 && cluster.et < zvj::kClusterEtMax)
+        count.high_et += cluster.isolation == limit || cluster.isolation == limit + 1;
     }
   }
 }
 
 // A run that asks for isolation must see both outcomes of every kind and
-// clusters on both sides of a table entry.
+// clusters on both sides of a table entry, also above the ET of the last bin.
 void Bench::report_isolation() {
   const bool required = std::find(required_.begin(), required_.end(), "isolation") != required_.end();
   for (const IsolationCount& count : isolation_) {
     if (!required && count.isolated + count.not_isolated == 0) continue;
-    std::printf("zvj_sim: isolation %s: %llu isolated, %llu not isolated, %llu at the table entry, %llu one above it\n",
-                count.name, static_cast<unsigned long long>(count.isolated),
-                static_cast<unsigned long long>(count.not_isolated), static_cast<unsigned long long>(count.at_limit),
-                static_cast<unsigned long long>(count.above_limit));
+    std::printf(
+        "zvj_sim: isolation %s: %llu isolated, %llu not isolated, %llu at the table entry, %llu one above it, "
+        "%llu of ET 256 or more beside it\n",
+        count.name, static_cast<unsigned long long>(count.isolated),
+        static_cast<unsigned long long>(count.not_isolated), static_cast<unsigned long long>(count.at_limit),
+        static_cast<unsigned long long>(count.above_limit), static_cast<unsigned long long>(count.high_et));
     if (!required) continue;
     if (count.isolated == 0) fail_interface(std::string("no isolated ") + count.name + " cluster");
     if (count.not_isolated == 0) fail_interface(std::string("no non-isolated ") + count.name + " cluster");
     if (count.at_limit == 0) fail_interface(std::string("no ") + count.name + " cluster at its table entry");
     if (count.above_limit == 0) fail_interface(std::string("no ") + count.name + " cluster one above its table entry");
+    if (count.high_et == 0)
+      fail_interface(std::string("no ") + count.name + " cluster of ET 256 or more beside its table entry");
   }
 }
 

@@ -185,6 +185,7 @@ class Bench {
     uint64_t not_isolated = 0;
     uint64_t at_limit = 0;     // isolation equals the table entry
     uint64_t above_limit = 0;  // isolation is the table entry plus one
+    uint64_t high_et = 0;      // unclamped ET of 256 or more, at or one above its entry
   };
   std::array<IsolationCount, 2> isolation_{{{"e/gamma"}, {"tau"}}};
 };

@@ -520,6 +520,7 @@ class Scenario {
   static constexpr uint32_t kRingEtMax = kIsoTauSeed - 1;
   static constexpr uint32_t kCoreRawMax = zvj::kRawMax - 1;
   static constexpr int kIsoSpacing = 9;  // 9 x 9 windows of two candidates never meet
+  static constexpr int kHotBin = 16;     // unsaturated core of ET 256 or more
 
   enum class Saturation { kNone, kCentre, kNeighbour, kRing };
 
@@ -593,10 +594,41 @@ class Scenario {
     return bin;
   }
 
+  // Two or three towers of 100 to 500 in the 3 x 3, none saturated. The
+  // centre leads every neighbour by 8 in ET, so it stays the seed of its
+  // kind after the EM and hadronic split.
+  void place_hot_core(zvj::EventIn& in, const Candidate& at, bool tau) {
+    std::vector<Offset> around;
+    for (int d_eta = -1; d_eta <= 1; ++d_eta)
+      for (int d_phi = -1; d_phi <= 1; ++d_phi)
+        if ((d_eta || d_phi) && inside(at.eta + d_eta)) around.push_back({d_eta, d_phi});
+    const uint32_t centre = uniform(rng_, 200, 500);
+    const uint32_t neighbours = uniform(rng_, 1, 2);
+    for (uint32_t k = 0; k <= neighbours; ++k) {
+      Offset offset{0, 0};
+      uint32_t et = centre;
+      if (k > 0) {
+        const uint32_t pick = uniform(rng_, static_cast<uint32_t>(around.size()));
+        offset = around[pick];
+        around.erase(around.begin() + pick);
+        et = uniform(rng_, 100, centre - 8);
+      }
+      const uint32_t em = tau ? uniform(rng_, 0, et / 4) : et - uniform(rng_, 0, 3);
+      put_tower(in, at.eta + offset.first, at.phi + offset.second, em, et - em);
+    }
+  }
+
   // Narrow EM deposit (e/gamma) or hadronic deposit (tau) with an optional
   // core neighbour, and ring energy in one quadrant only.
   void place_candidate(zvj::EventIn& in, const Candidate& at, bool tau, int bin, Saturation saturation) {
-    // CORE
+    if (bin == kHotBin)
+      place_hot_core(in, at, tau);
+    else
+      place_core(in, at, tau, bin, saturation);
+    place_ring(in, at, tau, saturation);
+  }
+
+  void place_core(zvj::EventIn& in, const Candidate& at, bool tau, int bin, Saturation saturation) {
     const uint32_t seed = tau ? kIsoTauSeed : kIsoEgSeed;
     const uint32_t total = uniform(rng_, std::max<uint32_t>(16 * bin, seed), bin == 15 ? 600 : 16 * bin + 15);
     const uint32_t least = total > kCoreRawMax ? total - kCoreRawMax : 0;
@@ -638,8 +670,9 @@ class Scenario {
     put_tower(in, at.eta, at.phi, centre_em, centre_had);
     if (neighbour_em || neighbour_had)
       put_tower(in, at.eta + beside.first, at.phi + beside.second, neighbour_em, neighbour_had);
+  }
 
-    // RING
+  void place_ring(zvj::EventIn& in, const Candidate& at, bool tau, Saturation saturation) {
     RingOffsets& offsets = tau ? tau_ring_ : eg_ring_;
     // An offset that falls off the grid is tried again on the next candidate
     const Offset first = offsets.list[offsets.next % offsets.list.size()];
@@ -706,9 +739,15 @@ class Scenario {
           break;
       }
 
-      // A saturated core puts the cluster in ET bin 15 whatever its energy
+      // A saturated core puts the cluster in ET bin 15 whatever its energy.
+      // Every third event leads with a hot core, which must not saturate.
+      const bool hot = index == 0 && event % 3 == 1;
+      if (hot && saturation != Saturation::kRing) saturation = Saturation::kNone;
       int bin = 0;
-      if (saturation == Saturation::kCentre || saturation == Saturation::kNeighbour) {
+      if (hot) {
+        used[candidate.eta * 8 / kNEta] |= 1u << 15;
+        bin = kHotBin;
+      } else if (saturation == Saturation::kCentre || saturation == Saturation::kNeighbour) {
         used[candidate.eta * 8 / kNEta] |= 1u << 15;
         bin = static_cast<int>(uniform(rng_, 2, 14));
       } else {
@@ -1012,6 +1051,18 @@ class Scenario {
     bench_.apb_write(bench_.cycle(), reg::kSticky, 2);
     bench_.apb_read(bench_.cycle(), reg::kSticky);
     bench_.audit();
+
+    // CTRL with byte 0 unwritten, so neither ENABLE nor CNT_CLEAR changes
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0xFFFFFF02, 0xE);
+    bench_.apb_read(bench_.cycle(), reg::kCtrl);
+    bench_.audit();
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0x00000103, 0x2);
+    bench_.apb_read(bench_.cycle(), reg::kCtrl);
+    bench_.audit();
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0x00000101, 0x1);
+    bench_.apb_read(bench_.cycle(), reg::kCtrl);
+
     bench_.apb_write(bench_.cycle(), reg::kCtrl, 3);
     bench_.audit();
     cursor_ = std::max(cursor_, bench_.cycle());
