@@ -1,0 +1,272 @@
+// Random frames, L1As and DAQ backpressure for the readout_formal checks.
+
+module readout_tb
+  import zvj_pkg::*;
+#(
+    parameter int CYCLES = 200000,
+    parameter bit SPARSE_DATA = 1'b0
+);
+
+  localparam int FRAME_GAP = N_SLOT - FRAME_BEATS;
+  localparam int L1A_GAP = 11;
+  localparam int HISTORY = 160;  // frame BX IDs kept, newest first
+  localparam int PAUSE = 9000;  // longer than the slot expiry
+
+  logic         clk;
+  logic         rst_n;
+  logic         frame_valid;
+  logic         frame_first;
+  logic         frame_last;
+  logic [255:0] frame_data;
+  logic [  4:0] word_pick;
+  logic         l1a_valid;
+  logic [ 11:0] l1a_bx;
+  logic         daq_tready;
+  logic [  3:0] busy_threshold;
+  logic         daq_tvalid;
+  // The record words are checked inside the harness.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ 63:0] daq_tdata;
+  logic         daq_tlast;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  readout_formal #(
+      .MODEL_SLOTS(128),
+      .SPARSE_DATA(SPARSE_DATA)
+  ) u_harness (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_frame_valid   (frame_valid),
+      .i_frame_first   (frame_first),
+      .i_frame_last    (frame_last),
+      .i_frame_data    (frame_data),
+      .i_word_pick     (word_pick),
+      .i_l1a_valid     (l1a_valid),
+      .i_l1a_bx        (l1a_bx),
+      .i_daq_tready    (daq_tready),
+      .i_busy_threshold(busy_threshold),
+      .o_daq_tvalid    (daq_tvalid),
+      .o_daq_tdata     (daq_tdata),
+      .o_daq_tlast     (daq_tlast)
+  );
+
+  initial clk = 1'b0;
+
+  always #5 clk = !clk;
+
+  // STIMULUS STATE
+  logic [HISTORY-1:0][11:0] history;
+  int                       frames;
+  int                       beat;
+  int                       frame_wait;
+  int                       l1a_wait;
+  logic [       11:0]       last_l1a_bx;
+  int                       tready_mode;  // 0 random, 1 blocked, 2 always ready
+  int                       mode_left;
+  logic [       23:0]       event_number;
+  logic [        4:0]       frame_pick;
+
+  function automatic logic [255:0] random_row();
+    logic [255:0] row;
+    for (int index = 0; index < 8; index++) row[index*32+:32] = $urandom;
+    return row;
+  endfunction
+
+  function automatic int recent(int count);
+    return (frames < count) ? frames - 1 : count - 1;
+  endfunction
+
+  task automatic restart();
+    frames       = 0;
+    beat         = -1;
+    frame_wait   = 0;
+    l1a_wait     = 0;
+    last_l1a_bx  = '0;
+    event_number = '0;
+  endtask
+
+  task automatic drive_frame();
+    frame_valid = 1'b0;
+    frame_first = 1'b0;
+    frame_last  = 1'b0;
+    frame_data  = random_row();
+    word_pick   = 5'($urandom);
+
+    if (beat < 0) begin
+      if (frame_wait > 0) frame_wait--;
+      if (frame_wait == 0 && $urandom_range(2) == 0) beat = 0;
+    end
+    if (beat < 0) return;
+
+    frame_valid = 1'b1;
+    frame_first = beat == 0;
+    frame_last  = beat == FRAME_BEATS - 1;
+    if (beat == 0) begin
+      logic [11:0] bx;
+      bx = 12'($urandom);
+      if (frames > 0 && $urandom_range(3) == 0) bx = history[$urandom_range(recent(20))];
+      frame_data[11:0] = bx;
+      frame_data[39:16] = event_number;
+      frame_data[40+FLAG_BX_SPLIT] = $urandom_range(15) == 0;
+      word_pick = 5'($urandom_range(20, 1));
+      frame_pick = word_pick;
+      for (int index = HISTORY - 1; index > 0; index--) history[index] = history[index-1];
+      history[0]   = bx;
+      event_number = event_number + 1'b1;
+      frames++;
+    end
+
+    if (SPARSE_DATA) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if (1 + 4 * beat + lane != int'(frame_pick)) begin
+          frame_data[lane*64+:64] = (beat == 0 && lane == 0) ? {16'd0, frame_data[47:0]} : 64'd0;
+        end
+      end
+    end
+
+    if (beat == FRAME_BEATS - 1) begin
+      beat       = -1;
+      frame_wait = FRAME_GAP + 1;
+      if ($urandom_range(3) == 0) frame_wait += $urandom_range(30);
+      if (frames % 2000 == 1000) frame_wait += PAUSE;
+    end else begin
+      beat++;
+    end
+  endtask
+
+  // L1As are aimed at recent frames, repeats, the refused oldest slots and
+  // BX IDs never sent, so every outcome shows up.
+  task automatic drive_l1a();
+    int pick;
+    l1a_valid = 1'b0;
+    l1a_bx    = 12'($urandom);
+    if (l1a_wait > 0) l1a_wait--;
+    if (l1a_wait > 0 || $urandom_range(3) != 0) return;
+
+    pick = $urandom_range(99);
+    if (frames > 0 && pick < 50) begin
+      l1a_bx = history[$urandom_range(recent(16))];
+    end else if (pick < 65) begin
+      l1a_bx = last_l1a_bx;
+    end else if (frames > 128 && pick < 80) begin
+      l1a_bx = history[$urandom_range(127, 118)];
+    end
+    l1a_valid   = 1'b1;
+    last_l1a_bx = l1a_bx;
+    l1a_wait    = L1A_GAP + $urandom_range(20);
+  endtask
+
+  task automatic drive_tready();
+    if (mode_left == 0) begin
+      tready_mode = $urandom_range(9) == 0 ? 1 : ($urandom_range(3) == 0 ? 2 : 0);
+      mode_left   = tready_mode == 1 ? $urandom_range(2000, 800) : $urandom_range(2000, 100);
+    end
+    mode_left--;
+    case (tready_mode)
+      1:       daq_tready = 1'b0;
+      2:       daq_tready = 1'b1;
+      default: daq_tready = $urandom_range(3) != 0;
+    endcase
+  endtask
+
+  task automatic drive_idle();
+    frame_valid = 1'b0;
+    frame_first = 1'b0;
+    frame_last  = 1'b0;
+    frame_data  = random_row();
+    word_pick   = 5'($urandom);
+    l1a_valid   = 1'b0;
+    l1a_bx      = 12'($urandom);
+    daq_tready  = 1'($urandom);
+  endtask
+
+  // CHECK ACTIVITY
+  int records;
+  int word0_checked;
+  int picked_checked;
+  int zero_checked;
+  int stalls_checked;
+  int outcomes       [5];
+  int busy_cycles;
+  int free_cycles;
+  int waits;
+  int wait_max;
+  int expired;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_harness.record_done) records <= records + 1;
+      if (daq_tvalid && daq_tready && u_harness.word_r == '0) word0_checked <= word0_checked + 1;
+      if (daq_tvalid && daq_tready && u_harness.word_r == u_harness.head.pick) begin
+        picked_checked <= picked_checked + 1;
+      end
+      if (daq_tvalid && daq_tready && u_harness.word_r > 5'd1 &&
+          u_harness.word_r != u_harness.head.pick) begin
+        zero_checked <= zero_checked + 1;
+      end
+      if (u_harness.stalled_r) stalls_checked <= stalls_checked + 1;
+      for (int index = 0; index < 5; index++) begin
+        if (u_harness.inc_r[1+index]) outcomes[index] <= outcomes[index] + 1;
+      end
+      if (u_harness.busy_r) busy_cycles <= busy_cycles + 1;
+      else free_cycles <= free_cycles + 1;
+      if (u_harness.wait_r != '0) waits <= waits + 1;
+      if (int'(u_harness.wait_r) > wait_max) wait_max <= int'(u_harness.wait_r);
+      if (l1a_valid && l1a_expired()) expired <= expired + 1;
+    end
+  end
+
+  function automatic logic l1a_expired();
+    logic found = 1'b0;
+    for (int slot = 0; slot < 128; slot++) begin
+      found |= u_harness.valid_r[slot] && u_harness.bx_r[slot] == l1a_bx &&
+          u_harness.now_r - u_harness.last_at_r[slot] > 8448;
+    end
+    return found;
+  endfunction
+
+  // RUN
+  initial begin
+    rst_n = 1'b0;
+    restart();
+    drive_idle();
+    tready_mode    = 0;
+    mode_left      = 0;
+    busy_threshold = 4'd2;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      if (cycle == CYCLES / 2) begin
+        rst_n = 1'b0;
+        drive_idle();
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        restart();
+      end
+      drive_frame();
+      drive_l1a();
+      drive_tready();
+      if ($urandom_range(999) == 0) busy_threshold = 4'($urandom);
+      @(negedge clk);
+    end
+
+    $display("readout_tb: %0d records, word 0 checked %0d, picked word checked %0d, stalls %0d",
+             records, word0_checked, picked_checked, stalls_checked);
+    if (SPARSE_DATA) $display("readout_tb: sparse data, %0d zero words checked", zero_checked);
+    $display("readout_tb: matched %0d, unmatched %0d, duplicate %0d, too old %0d, overflow %0d",
+             outcomes[0], outcomes[1], outcomes[2], outcomes[3], outcomes[4]);
+    $display("readout_tb: busy %0d cycles, free %0d cycles, start waits %0d, longest %0d cycles",
+             busy_cycles, free_cycles, waits, wait_max);
+    $display("readout_tb: %0d L1As for expired slots", expired);
+    if (records == 0 || word0_checked == 0 || picked_checked == 0 || stalls_checked == 0 ||
+        outcomes[0] == 0 || outcomes[1] == 0 || outcomes[2] == 0 || outcomes[3] == 0 ||
+        outcomes[4] == 0 || busy_cycles == 0 || free_cycles == 0 || waits == 0 || expired == 0 ||
+        (SPARSE_DATA && zero_checked == 0)) begin
+      $fatal(1, "readout_tb: a check never fired");
+    end
+    $display("readout_tb: all checks fired");
+    $finish;
+  end
+
+endmodule
