@@ -20,7 +20,7 @@ endif
 
 all: test
 
-ci: lint elab test coverage mutants
+ci: lint elab test coverage formal formal-sva mutants
 
 # LINT
 lint:
@@ -42,8 +42,9 @@ include dv/sim.mk
 include dv/unit/unit.mk
 include dv/model/model.mk
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 
-test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check
+test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check regs-header-check
 	bash dv/run_tests.sh
 
 # MUTANTS

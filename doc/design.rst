@@ -226,7 +226,9 @@ fixed number of cycles after the last column (``SORT_HOLD``) and stays until
 the next event's load.
 
 Both running lists must see columns of the event, so an event has at least
-two contiguous columns. Every grid of at least 11 eta columns meets this.
+two contiguous columns, and the merged list must be loaded before the next
+event's merge, so events start at least 18 cycles apart. Every grid of at
+least 16 eta columns meets both.
 
 Energy sums
 -----------

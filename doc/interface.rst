@@ -431,7 +431,9 @@ The rules where events meet in the ring and the derandomizer are:
   L1A that takes the entry. Upstream must allow for this in its reaction
   time.
 * Records leave in L1A order. Inside a record ``o_daq_tvalid`` stays high
-  until the last word is accepted.
+  until the last word is accepted. With ``i_daq_tready`` high, the first word
+  of a record leaves within 24 cycles of the later of its match and the end
+  of the previous record.
 * The L1A count in word 0 is the low 12 bits of the number of L1As received
   since reset, counting this one. It does not follow CNT_CLEAR and does not
   saturate.

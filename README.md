@@ -58,7 +58,9 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the full, reduced and
 macro builds), `make elab` (Yosys: no latch, loop, undriven or multiply
 driven net), `make test` (reference model self-check, unit testbenches, all
-top-level tests), `make coverage` and `make mutants`. `make synth`
+top-level tests, register header check), `make coverage`, `make formal`
+(SymbiYosys), `make formal-sva` (the same properties as SVA in Verilator)
+and `make mutants`. `make synth`
 synthesizes for ASAP7 and times the result at 440 MHz, outside CI.
 
 The harness can be run by hand:
@@ -87,18 +89,34 @@ revision.
 | readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_readout`), readout testbench | every matched L1A gives exactly one record equal to the model's frame |
 | MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.068 GeV (1.750 GeV against 1.682 GeV, `readout_too_old_small`), so every event is at least 0.185 GeV inside the limit; MHT stays inside the same limit |
 | line and branch coverage at least 90 % | `make coverage` (16 x 24) | 99.7 % of lines, 99.6 % of branches, 32 of 32 cover points hit |
+| sorter and readout properties | `make formal` | see below |
 | mutants | `make mutants` | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.tsv`) |
 
-CI (`.ci/run`) took 22 minutes on two cores.
+Formal proofs (`make formal`, SymbiYosys, smtbmc with bitwuzla and abc
+pdr), each property also run as SVA in Verilator by `make formal-sva`:
+
+| proof | what it shows | depth |
+| --- | --- | --- |
+| `sort_topk.control` | hold register loaded at the fixed cycle with the right tag, stable otherwise (15 lanes, top 12) | unbounded |
+| `sort_topk.n3k2`, `n4k3` | the held list is exactly the top k in key order, nothing lost or duplicated, over three back-to-back events | 22 and 16 |
+| `readout.control` | AXI4-Stream hold, tlast on word 20, no word without a matched L1A, first word within 24 cycles, outcome pulses and busy | 44 (one whole record) |
+| `readout.content` | record header word and the data words of the first record | 30 (words 0 to about 9) |
+
+Record order, exactly-once across several records, too-old, expiry and
+overflow are not proved formally. The readout testbench and the top-level
+readout tests check them in simulation.
+
+CI (`.ci/run`) took CI_TIME on two cores.
 
 ## Known issues
 
 - The full-size design has not been synthesized and timed on this revision,
   so meeting 440 MHz is not shown here. `make synth` runs it (about an hour
   and 3 GB for the whole chip, or `bash syn/synth.sh UNIT` for one unit).
-- No formal proof runs yet.
-- The C register header (`sw/zvj_regs.h`) is written by hand from the
-  register map and is not yet checked against it by a test.
-- Coverage is measured at 16 x 24 only. Two reachable lines are not hit:
-  the top ET bin of the isolation tables (a cluster of 128 GeV or more) and
-  a CTRL write with byte 0 not strobed.
+- Coverage is measured at 16 x 24 only. One reachable branch is reported as
+  not hit: the clamp of the isolation ET bin inside a function of
+  `zvj_eg_tau`. The `isolation` tests send unsaturated clusters of 128 GeV
+  and more against table entries that decide their bit, and they match the
+  model, so the clamp works, but the branch is not counted.
+- The readout formal proofs reach one whole record. Properties that need
+  many frames are checked in simulation only.
