@@ -20,7 +20,15 @@ endif
 
 all: test
 
-ci: lint elab test coverage formal formal-sva mutants
+# Stages run one after another, each with the jobs given to make, so the
+# time-limited proofs never share the cores with a build.
+ci:
+	$(MAKE) lint elab
+	$(MAKE) test
+	$(MAKE) coverage
+	$(MAKE) formal
+	$(MAKE) formal-sva
+	$(MAKE) mutants
 
 # LINT
 lint:

@@ -2,7 +2,7 @@
 
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 420
+FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := readout.content readout.control sort_topk.n4k3 readout.cover \
   sort_topk.n3k2 sort_topk.control sort_topk.cover

@@ -108,11 +108,36 @@ readout tests check them in simulation.
 
 CI (`.ci/run`) took CI_TIME on two cores.
 
+Synthesis for ASAP7 and static timing at the slow corner at 440 MHz
+(2,272 ps), data pins only (`make synth`, whole chip, 70 minutes and 5.5 GB
+on two cores). The run used this design before the last changes to
+`zvj_sums` (registered value selection) and `zvj_readout` (room check);
+those two units were then synthesized alone with `bash syn/synth.sh UNIT`.
+
+| unit | cells | worst setup slack (ps) | worst path |
+| --- | --- | --- | --- |
+| zvj_link_rx | 35,019 | +1,495 | slot counter to event number |
+| zvj_calib | 118,091 | +1,012 | gain multiply |
+| zvj_jet | 192,126 | +1,095 | column mask fan-out into the window maxima |
+| zvj_eg_tau | 226,411 | +1,124 | column mask into the e/gamma seed |
+| zvj_sort | 410,724 | +1,365 | compare-exchange of the jet network |
+| zvj_sums | 177,558 | +158 (+623 alone after the change) | jet value select into the MHT accumulator |
+| zvj_frame_tx | 1,123 | +1,716 | event-info queue head into the header beat |
+| zvj_readout | 30,805 (30,900 alone after the fix, +1,200) | +1,204 | TREADY into the entry count |
+| zvj_regs | 85,066 | +1,130 | APB read multiplexer |
+| whole chip | 1,276,923 and 4 macros | +158 | |
+
+The memories map to three fakeram7_256x256 macros (object ring) and one
+fakeram7_64x256 (derandomizer). No latch, loop or undriven net was reported.
+Input and output delays are 20 % of the period on every data port, and the
+reset is excluded from timing before placement, because it is unbuffered
+until then (`syn/zvj.sdc`).
+
 ## Known issues
 
-- The full-size design has not been synthesized and timed on this revision,
-  so meeting 440 MHz is not shown here. `make synth` runs it (about an hour
-  and 3 GB for the whole chip, or `bash syn/synth.sh UNIT` for one unit).
+- The whole chip has not been synthesized again after the last `zvj_sums`
+  and `zvj_readout` changes. Both units were synthesized alone afterwards
+  and meet 440 MHz with margin. Layout (`make pnr`) is not built.
 - Coverage is measured at 16 x 24 only. One reachable branch is reported as
   not hit: the clamp of the isolation ET bin inside a function of
   `zvj_eg_tau`. The `isolation` tests send unsaturated clusters of 128 GeV
