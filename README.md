@@ -106,7 +106,7 @@ Record order, exactly-once across several records, too-old, expiry and
 overflow are not proved formally. The readout testbench and the top-level
 readout tests check them in simulation.
 
-CI (`.ci/run`) took CI_TIME on two cores.
+CI (`.ci/run` on a clean clone) took 33 minutes on two cores.
 
 Synthesis for ASAP7 and static timing at the slow corner at 440 MHz
 (2,272 ps), data pins only (`make synth`, whole chip, 70 minutes and 5.5 GB
