@@ -1,10 +1,14 @@
 # DESIGN
+# DESIGN_NAME picks the top of a run (zvj_top by default), ZVJ_GRID picks the
+# grid (full 64 x 72, small 16 x 24) and ZVJ_PARAMS sets parameters of that
+# top as NAME VALUE pairs.
 export PLATFORM         = asap7
 export DESIGN_NAME     ?= zvj_top
-export DESIGN_NICKNAME ?= zvj
+export DESIGN_NICKNAME  = zvj
 
 ZVJ_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 ZVJ_RTL  := $(shell sed -e 's/\#.*//' $(ZVJ_ROOT)/rtl/zvj.f)
+ZVJ_GRID ?= full
 
 export VERILOG_FILES = $(addprefix $(ZVJ_ROOT)/,$(ZVJ_RTL))
 export SDC_FILE      = $(ZVJ_ROOT)/syn/zvj.sdc
@@ -12,6 +16,10 @@ export SDC_FILE      = $(ZVJ_ROOT)/syn/zvj.sdc
 # FRONTEND
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES    = -D SYNTHESIS
+ifeq ($(ZVJ_GRID),small)
+  export VERILOG_DEFINES += -D ZVJ_N_ETA=16 -D ZVJ_N_PHI=24
+endif
+export VERILOG_TOP_PARAMS = $(ZVJ_PARAMS)
 export SYNTH_HIERARCHICAL = 1
 
 # Modules above 1000 gate equivalents keep their boundary. The slang
@@ -20,17 +28,19 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 1000
 
 # MEMORIES
-ifneq ($(filter rtl/zvj_ram_sp.sv,$(ZVJ_RTL)),)
-  export VERILOG_DEFINES += -D ZVJ_ASAP7_MACROS
-  export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                            $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
-  export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                            $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
-endif
+export VERILOG_DEFINES += -D ZVJ_ASAP7_MACROS
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
 
-# CORNER AND MAPPING
-export CORNER         = WC
-export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FAx1 is a weak cell with inverted outputs, so adders are left to the
 # Kogge-Stone map and ABC.
@@ -40,3 +50,9 @@ export ADDER_MAP_FILE =
 # mapping. On zvj_sums it gave the accumulator adders about 260 ps back, at
 # 4 % more cells and 60 % more run time.
 export SYNTH_ARGS ?=
+
+# LAYOUT
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY    ?= 0.60
+export TNS_END_PERCENT   = 100
+export PRE_CTS_TCL       = $(ZVJ_ROOT)/syn/reset_timing.tcl

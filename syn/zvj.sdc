@@ -2,25 +2,26 @@ set clk_period 2272
 
 create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
-# IO BUDGET
-# Logic outside the block is given 20 % of the cycle on each side. Lanes are
-# launched by deserializer flops and the GT frame is captured by host flops,
-# and the budget covers the wire between them. With a single unit as top the
-# same budget applies to its ports, which is pessimistic for ports driven by
-# the output flops of a neighbouring unit.
-set io_delay [expr {0.2 * $clk_period}]
+# Jitter of the 440 MHz multiplier, and skew before the clock tree exists
+set_clock_uncertainty 40 [get_clocks i_clk]
 
-set data_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if {[get_full_name $port] ne "i_rst_n"} {
-    lappend data_inputs $port
-  }
-}
-set_input_delay $io_delay -clock i_clk $data_inputs
-set_output_delay $io_delay -clock i_clk [all_outputs]
+# IO BUDGET
+# Logic outside the block is given 20 % of the cycle on each side at most,
+# and launches no earlier than a flop's clock-to-output at least. With a
+# single unit as top the same budget applies to its ports, which is
+# pessimistic for ports driven by the output flops of a neighbouring unit.
+set io_delay_max [expr {0.2 * $clk_period}]
+set io_delay_min [expr {0.02 * $clk_period}]
+
+set inputs [all_inputs -no_clocks]
+set_input_delay -max $io_delay_max -clock i_clk $inputs
+set_input_delay -min $io_delay_min -clock i_clk $inputs
+set_output_delay -max $io_delay_max -clock i_clk [all_outputs]
+set_output_delay -min 0 -clock i_clk [all_outputs]
+set_input_transition 20 $inputs
 
 # RESET
 # The synchronous reset fans out to every control flop and stays unbuffered
-# until placement, where its tree is built. Its delay before then is not
-# representative, and it is timed again after placement.
+# until placement, where its tree is built, so its delay before then means
+# nothing. syn/reset_timing.tcl removes this path before clock tree synthesis.
 set_false_path -from [get_ports i_rst_n]
