@@ -16,7 +16,7 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
 
-.PHONY: all ci lint elab test mutants synth clean
+.PHONY: all ci lint elab test mutants synth pnr pnr-report clean
 
 all: test
 
@@ -59,9 +59,16 @@ test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check regs-header-
 mutants:
 	bash dv/mutants/run.sh
 
-# SYNTHESIS (full size, outside CI)
+# SYNTHESIS (full size) AND LAYOUT (units at 16 x 24), outside CI
+# RUN names one line of syn/pnr_runs.txt; without it every run is made in turn.
 synth:
 	bash syn/synth.sh
+
+pnr:
+	bash syn/pnr.sh $(RUN)
+
+pnr-report:
+	python3 syn/pnr_report.py
 
 clean:
 	rm -rf $(BUILD)

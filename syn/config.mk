@@ -56,3 +56,4 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
 export PRE_CTS_TCL       = $(ZVJ_ROOT)/syn/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(ZVJ_ROOT)/syn/corner_report.tcl

@@ -6,12 +6,14 @@ create_clock -name i_clk -period $clk_period [get_ports i_clk]
 set_clock_uncertainty 40 [get_clocks i_clk]
 
 # IO BUDGET
-# Logic outside the block is given 20 % of the cycle on each side at most,
-# and launches no earlier than a flop's clock-to-output at least. With a
+# Logic outside the block is given 20 % of the cycle on each side at most.
+# At least, an input changes 10 % of the cycle after the ideal edge: the
+# flop that launches it sits on the same clock tree as ours (about 100 ps of
+# insertion delay in the unit layouts) and adds its clock-to-output. With a
 # single unit as top the same budget applies to its ports, which is
 # pessimistic for ports driven by the output flops of a neighbouring unit.
 set io_delay_max [expr {0.2 * $clk_period}]
-set io_delay_min [expr {0.02 * $clk_period}]
+set io_delay_min [expr {0.1 * $clk_period}]
 
 set inputs [all_inputs -no_clocks]
 set_input_delay -max $io_delay_max -clock i_clk $inputs

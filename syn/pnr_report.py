@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+"""Table of every layout run of syn/pnr_runs.txt, read from the flow's reports."""
+import json
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def runs():
+    for line in (ROOT / "syn/pnr_runs.txt").read_text().splitlines():
+        line = line.split("#")[0].split()
+        if line:
+            yield line[0], line[1]
+
+
+def metrics(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path.relative_to(ROOT)}")
+    return json.loads(path.read_text())
+
+
+def metric(table, key, path):
+    if key not in table:
+        raise ReportError(f"no {key} in {path.name}")
+    return table[key]
+
+
+def corner_slacks(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path.relative_to(ROOT)}")
+    slacks = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(\w+) (setup|hold) wns (-?[\d.]+) tns (-?[\d.]+)", line.strip())
+        if not match:
+            raise ReportError(f"cannot parse '{line}' in {path.name}")
+        corner, check, wns, tns = match.groups()
+        slacks[corner, check] = (float(wns), float(tns))
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                raise ReportError(f"no {corner} {check} line in {path.name}")
+    return slacks
+
+
+def row(run):
+    logs = ROOT / "build/pnr" / run / "logs/asap7/zvj" / run
+    reports = ROOT / "build/pnr" / run / "reports/asap7/zvj" / run
+    finish = metrics(logs / "6_report.json")
+    route = metrics(logs / "5_2_route.json")
+    global_route = metrics(logs / "5_1_grt.json")
+    slacks = corner_slacks(reports / "zvj_corners.rpt")
+    cells = metric(finish, "finish__design__instance__count__stdcell", logs / "6_report.json")
+    macros = metric(finish, "finish__design__instance__count__macros", logs / "6_report.json")
+    area = metric(finish, "finish__design__instance__area", logs / "6_report.json")
+    util = metric(finish, "finish__design__instance__utilization", logs / "6_report.json")
+    nets = metric(route, "detailedroute__route__net", logs / "5_2_route.json")
+    drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
+    planned = metric(global_route, "globalroute__route__net", logs / "5_1_grt.json")
+    cells_text = f"{cells}" + (f" + {macros} macros" if macros else "")
+    timing = [f"{slacks[c, k][i]:.1f}" for c in CORNERS for k in ("setup", "hold") for i in (0, 1)]
+    passed = drc == 0 and nets == planned and all(slacks[c, k][0] >= 0 for c in CORNERS for k in ("setup", "hold"))
+    return [cells_text, f"{area:.0f}", f"{100 * util:.0f} %", f"{nets} of {planned}", str(drc), *timing,
+            "pass" if passed else "FAIL"]
+
+
+def main():
+    header = ["run", "top", "cells", "area um2", "util", "routed nets", "DRC"]
+    header += [f"{c} {k} {m}" for c in CORNERS for k in ("setup", "hold") for m in ("WNS", "TNS")]
+    header += ["result"]
+    rows, status = [], 0
+    for run, top in runs():
+        try:
+            rows.append([run, top, *row(run)])
+        except (ReportError, json.JSONDecodeError) as error:
+            rows.append([run, top, f"ERROR {error}"])
+            status = 1
+    print("| " + " | ".join(header) + " |")
+    print("|" + " --- |" * len(header))
+    for cells in rows:
+        print("| " + " | ".join(cells) + " |")
+    if any(cells[-1] == "FAIL" for cells in rows):
+        status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
