@@ -5,6 +5,7 @@
 #include <fstream>
 #include <numeric>
 #include <iostream>
+#include <sstream>
 #include <type_traits>
 
 namespace zvj_tb {
@@ -98,19 +99,32 @@ void Bench::apb_read(uint64_t cycle, uint32_t address, bool check) {
   apb_queue_.push_back(op);
 }
 
+// Hexadecimal words separated by white space, '#' to the end of a line is a
+// comment. Word i goes to the register at address + 4i.
 bool Bench::load_table(uint64_t cycle, uint32_t address, int words, const std::string& path) {
   std::ifstream file(path);
   if (!file) return false;
-  std::string text;
-  int index = 0;
-  while (file >> text) {
-    if (index >= words) {
-      std::cout << "zvj_sim: " << path << " has more than the " << words << " words of this grid, rest ignored\n";
-      break;
+  std::vector<uint32_t> values;
+  std::string line;
+  for (int number = 1; std::getline(file, line); ++number) {
+    std::istringstream tokens(line.substr(0, line.find('#')));
+    std::string text;
+    while (tokens >> text) {
+      const bool hex = text.size() <= 8 && text.find_first_not_of("0123456789abcdefABCDEF") == std::string::npos;
+      if (!hex) {
+        std::cerr << "zvj_sim: " << path << ":" << number << ": '" << text << "' is not a 32-bit hexadecimal word\n";
+        return false;
+      }
+      values.push_back(static_cast<uint32_t>(std::stoul(text, nullptr, 16)));
     }
-    apb_write(cycle, address + 4 * index, static_cast<uint32_t>(std::stoul(text, nullptr, 16)));
-    ++index;
   }
+  if (values.size() < static_cast<size_t>(words)) {
+    std::cerr << "zvj_sim: " << path << " has " << values.size() << " words, the table has " << words << "\n";
+    return false;
+  }
+  if (values.size() > static_cast<size_t>(words))
+    std::cout << "zvj_sim: " << path << " has more than the " << words << " words of this grid, rest ignored\n";
+  for (int index = 0; index < words; ++index) apb_write(cycle, address + 4 * index, values[index]);
   return true;
 }
 
@@ -651,19 +665,24 @@ void Bench::tally_isolation(const Expected& entry) {
 
 // A run that asks for isolation must see both outcomes of every kind and
 // clusters on both sides of a table entry, also above the ET of the last bin.
+// A split asks for both outcomes only.
 void Bench::report_isolation() {
   const bool required = std::find(required_.begin(), required_.end(), "isolation") != required_.end();
-  for (const IsolationCount& count : isolation_) {
-    if (!required && count.isolated + count.not_isolated == 0) continue;
+  const bool split = std::find(required_.begin(), required_.end(), "isolation_split") != required_.end();
+  for (int kind = 0; kind < 2; ++kind) {
+    const IsolationCount& count = isolation_[kind];
+    const bool both = required || split || split_required_[kind];
+    if (!both && count.isolated + count.not_isolated == 0) continue;
     std::printf(
         "zvj_sim: isolation %s: %llu isolated, %llu not isolated, %llu at the table entry, %llu one above it, "
         "%llu of ET 256 or more beside it\n",
         count.name, static_cast<unsigned long long>(count.isolated),
         static_cast<unsigned long long>(count.not_isolated), static_cast<unsigned long long>(count.at_limit),
         static_cast<unsigned long long>(count.above_limit), static_cast<unsigned long long>(count.high_et));
-    if (!required) continue;
+    if (!both) continue;
     if (count.isolated == 0) fail_interface(std::string("no isolated ") + count.name + " cluster");
     if (count.not_isolated == 0) fail_interface(std::string("no non-isolated ") + count.name + " cluster");
+    if (!required) continue;
     if (count.at_limit == 0) fail_interface(std::string("no ") + count.name + " cluster at its table entry");
     if (count.above_limit == 0) fail_interface(std::string("no ") + count.name + " cluster one above its table entry");
     if (count.high_et == 0)
@@ -711,7 +730,7 @@ int Bench::finish() {
       {"too_old", outcomes_[kTooOld]},  {"overflow", outcomes_[kOverflow]},   {"busy", busy_cycles_}};
   report_isolation();
   for (const std::string& name : required_) {
-    if (name == "isolation") continue;
+    if (name == "isolation" || name == "isolation_split") continue;
     const auto found = reached.find(name);
     if (found == reached.end())
       fail_interface("unknown outcome '" + name + "' in --require");

@@ -35,6 +35,7 @@ class Bench {
   void l1a(uint64_t cycle, uint32_t bx) { l1a_.push_back({cycle, bx}); }
   void daq_ready_percent(int percent) { ready_percent_ = percent; }
   void require(const std::string& outcome) { required_.push_back(outcome); }
+  void require_isolation_split(int kind) { split_required_[kind] = true; }  // 0 e/gamma, 1 tau
 
   // RUN
   void run_to(uint64_t cycle);
@@ -150,6 +151,7 @@ class Bench {
 
   // RESULTS
   std::vector<std::string> required_;
+  std::array<bool, 2> split_required_{};
   int passed_ = 0;
   int failed_ = 0;
   int interface_failures_ = 0;

@@ -82,7 +82,71 @@ class Scenario {
   // SCENARIOS
 
   void random_run() {
+    split_isolation();
     for (int event = 0; event < options_.events; ++event) send(plan(random_event()), random_gap());
+  }
+
+  // RANDOM ISOLATION TABLES
+
+  bool table_given(const std::string& name) const {
+    for (const auto& item : options_.regs)
+      if (item.first.compare(0, name.size(), name) == 0) return true;
+    return false;
+  }
+
+  // Each cell of a table gets the median isolation of the sent clusters that
+  // fall in it, over sample events drawn from a generator of their own, so
+  // the run sends the same events as with the reset tables. A cell with few
+  // clusters takes the median of its kind. The limit stays below 0xFFFF,
+  // which would isolate every cluster. A run of a few events at 16 x 24 can
+  // miss one outcome by chance, so the split is checked from 20 events on.
+  void split_isolation() {
+    static constexpr int kSampleEvents = 32;
+    static constexpr size_t kCellSamples = 5;
+    static constexpr int kSplitEvents = 20;
+    const uint32_t tables[2] = {reg::kEgIsoLut, reg::kTauIsoLut};
+    const bool given[2] = {table_given("EG_ISO_LUT"), table_given("TAU_ISO_LUT")};
+    if (given[0] && given[1]) return;
+
+    zvj::Generator sample(options_.seed + 29, config(options_.pileup, options_.full_occupancy));
+    std::array<std::array<std::vector<uint32_t>, 128>, 2> cells;
+    std::array<std::vector<uint32_t>, 2> all;
+    for (int event = 0; event < kSampleEvents; ++event) {
+      zvj::EventIn in = blank();
+      sample.fill(in);
+      in.thr = bench_.registers().thresholds();
+      in.tab = bench_.registers().tables();
+      const zvj::EventOut out = zvj::run_event(in);
+      for (int kind = 0; kind < 2; ++kind) {
+        for (const zvj::Cluster& cluster : kind ? out.tau : out.eg) {
+          const uint32_t eta_bin = static_cast<uint32_t>(cluster.eta * 8 / kNEta);
+          const uint32_t cell = 16 * eta_bin + std::min<uint32_t>(cluster.et >> 4, 15);
+          cells[kind][cell].push_back(cluster.isolation);
+          all[kind].push_back(cluster.isolation);
+        }
+      }
+    }
+
+    const auto median = [](std::vector<uint32_t> values) {
+      std::sort(values.begin(), values.end());
+      return std::min<uint32_t>(values[values.size() / 2], zvj::kIsoMax - 1);
+    };
+    const bool enable = bench_.registers().enable();
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
+    for (int kind = 0; kind < 2; ++kind) {
+      if (given[kind] || all[kind].empty()) continue;
+      for (uint32_t cell = 0; cell < 128; ++cell) {
+        const std::vector<uint32_t>& values = cells[kind][cell].size() < kCellSamples ? all[kind] : cells[kind][cell];
+        bench_.apb_write(bench_.cycle(), tables[kind] + 4 * cell, median(values));
+      }
+      if (options_.events >= kSplitEvents) bench_.require_isolation_split(kind);
+    }
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, enable ? 1 : 0);
+    settle();
+    std::cout << "zvj_sim: isolation tables from the medians of " << all[0].size() << " e/gamma and " << all[1].size()
+              << " tau clusters in " << kSampleEvents << " sample events";
+    if (given[0] || given[1]) std::cout << ", " << (given[0] ? "e/gamma" : "tau") << " table as given";
+    std::cout << "\n";
   }
 
   void plateau() {
@@ -1124,7 +1188,9 @@ bool run_scenario(Bench& bench, const Options& options) {
   };
   const auto found = kScenarios.find(options.scenario);
   if (found == kScenarios.end()) {
-    std::cerr << "zvj_sim: unknown scenario '" << options.scenario << "'\n";
+    std::cerr << "zvj_sim: unknown scenario '" << options.scenario << "', known:";
+    for (const auto& scenario : kScenarios) std::cerr << " " << scenario.first;
+    std::cerr << "\n";
     return false;
   }
   found->second();

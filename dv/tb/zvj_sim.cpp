@@ -10,13 +10,56 @@ namespace {
 
 constexpr uint64_t kResetCycles = 8;
 
-void usage() {
-  std::cerr << "usage: zvj_sim [--events N] [--pileup MU] [--seed S] [--compare] [--occupancy full]\n"
-               "               [--latency-histogram] [--reg NAME=VALUE] [--reg TABLE=file.hex]\n"
-               "               [--scenario NAME] [--known-issues FILE] [+verilator+...]\n"
-               "               [--l1a-rate 1/N] [--l1a-own-rate 1/N] [--l1a-repeat 1/N] [--l1a-latency CROSSINGS]\n"
-               "               [--busy-reaction CROSSINGS] [--daq-stall P] [--daq-stall-burst CYCLES]\n"
-               "               [--require matched|unmatched|duplicate|too_old|overflow|busy|isolation]\n";
+void usage(std::ostream& out) {
+  out << R"(usage: zvj_sim [options] [+verilator+...]
+
+Events are generated, played into the RTL on all lanes and run through the
+reference model. The run passes when every check below holds and at least one
+event passed.
+
+Checked in every run:
+  every event gives exactly one frame, with well-formed o_gt_valid, first and
+  last beats, a constant latency from trailer to last beat of at most 48
+  cycles; MET and MHT within 0.25 GeV + 0.2 % of double precision; every DAQ
+  record equal to the model's frame, in L1A order, held under backpressure,
+  and the L1A outcomes and o_busy as specified; APB responses, counters and
+  status read at the end of the run; no assertion of the design fails.
+Checked with --compare only:
+  every frame bit for bit against the model: header (BX ID, event number,
+  flags, lane masks), the sorted jet, e/gamma and tau lists, the sums and
+  zero unused bits. The first mismatching object is printed.
+
+Events:
+  --events N               events to send (100)
+  --pileup MU              interactions per crossing (140)
+  --occupancy full         every tower nonzero, up to saturation
+  --seed S                 seed of the generator, the L1As and the DAQ stalls (1)
+  --scenario NAME          stimulus, random by default (an unknown name lists all)
+Checks and reports:
+  --compare                compare every frame with the model, as above
+  --latency-histogram      print the number of events per latency
+  --known-issues FILE      field groups whose misses are counted, not failed
+  --require OUTCOME        fail unless the run reaches it: matched, unmatched,
+                           duplicate, too_old, overflow, busy, isolation,
+                           isolation_split
+Registers, written after reset and before the first event:
+  --reg NAME=VALUE         a register, a table word NAME[i], or every word of
+                           a table (JET_SEED=10, EG_ISO_LUT[17]=0x40)
+  --reg TABLE=FILE         a whole table from a file (EG_ISO_LUT=luts/iso.hex),
+                           loaded with CTRL.ENABLE clear. Tables: GAIN,
+                           TOWER_MASK, EG_ISO_LUT, TAU_ISO_LUT
+  The random scenario sets each isolation table not given with --reg so that
+  its clusters split into isolated and not isolated. A run of 20 events or
+  more then fails unless both outcomes occur for that kind.
+Upstream trigger and DAQ:
+  --l1a-rate 1/N           L1A probability per crossing
+  --l1a-own-rate 1/N       the same for crossings of this node's events
+  --l1a-repeat 1/N         probability of repeating a recent L1A
+  --l1a-latency CROSSINGS  trigger latency (300)
+  --busy-reaction CROSSINGS  L1As still sent after o_busy rises (2)
+  --daq-stall P            probability that TREADY is low in a cycle
+  --daq-stall-burst CYCLES TREADY low for bursts of this length
+)";
 }
 
 // A probability as 1/N or as a plain number
@@ -32,6 +75,10 @@ bool parse(int argc, char** argv, Options& options) {
   for (int index = 1; index < argc; ++index) {
     const std::string arg = argv[index];
     if (arg[0] == '+') continue;
+    if (arg == "--help" || arg == "-h") {
+      usage(std::cout);
+      std::exit(0);
+    }
     const auto value = [&]() -> std::string {
       if (index + 1 >= argc) {
         std::cerr << "zvj_sim: " << arg << " needs a value\n";
@@ -49,7 +96,10 @@ bool parse(int argc, char** argv, Options& options) {
       options.compare = true;
     } else if (arg == "--occupancy") {
       const std::string kind = value();
-      if (kind != "full") return false;
+      if (kind != "full") {
+        std::cerr << "zvj_sim: --occupancy takes only full\n";
+        return false;
+      }
       options.full_occupancy = true;
     } else if (arg == "--latency-histogram") {
       options.latency_histogram = true;
@@ -131,7 +181,7 @@ bool apply_registers(Bench& bench, const Options& options) {
 int main(int argc, char** argv) {
   Options options;
   if (!parse(argc, argv, options)) {
-    usage();
+    usage(std::cerr);
     return 2;
   }
 
