@@ -760,6 +760,9 @@ int Bench::finish() {
   if (interface_failures_) std::cout << "zvj_sim: " << interface_failures_ << " interface failures\n";
   if (register_failures_) std::cout << "zvj_sim: " << register_failures_ << " register failures\n";
 
+  if (!options_.compare)
+    std::cout << "zvj_sim: frames checked for latency, framing and MET accuracy, not compared with the model "
+                 "(--compare)\n";
   std::cout << "zvj_sim: " << passed_ << " events passed, " << failed_ << " failed\n";
   return (failed_ || interface_failures_ || register_failures_ || accuracy_failures_ || passed_ == 0) ? 1 : 0;
 }
