@@ -39,9 +39,12 @@ Checks and reports:
   --compare                compare every frame with the model, as above
   --latency-histogram      print the number of events per latency
   --known-issues FILE      field groups whose misses are counted, not failed
-  --require OUTCOME        fail unless the run reaches it: matched, unmatched,
-                           duplicate, too_old, overflow, busy, isolation,
-                           isolation_split
+  --require OUTCOME        fail unless the run reaches it: an L1A outcome
+                           (matched, unmatched, duplicate, too_old, overflow),
+                           busy, isolation_split (isolated and non-isolated
+                           clusters of both kinds) or isolation (that, and
+                           clusters at and one above their table entry, also
+                           at ET 256 or more)
 Registers, written after reset and before the first event:
   --reg NAME=VALUE         a register, a table word NAME[i], or every word of
                            a table (JET_SEED=10, EG_ISO_LUT[17]=0x40)
