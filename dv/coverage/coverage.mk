@@ -1,7 +1,11 @@
 # SETTINGS
-COV_DIR := build/coverage
+# CI measures at 16 x 24. COV_GRIDS="small full" adds the 64 x 72 top-level
+# tests, outside CI, in a folder of its own (COV_DIR=build/coverage_full).
+# cp_evq_two_events can only be hit at 16 x 24, so COV_GRIDS=full alone fails.
+COV_DIR ?= build/coverage
 COV_SRC := dv/coverage
 COV_GRIDS ?= small
+COV_TIMEOUT ?= 1200
 COV_SMALL := ZVJ_N_ETA=16 ZVJ_N_PHI=24
 COV_RTL := $(shell sed -e 's/\#.*//' rtl/zvj.f)
 COV_DEPS := $(COV_RTL) rtl/zvj.f $(COV_SRC)/zvj_cover.sv $(COV_SRC)/zvj_cover_dump.cpp \
@@ -34,8 +38,11 @@ endef
 COV_TB_FLAGS := -CFLAGS -I$(CURDIR)/dv/tb -CFLAGS -I$(CURDIR)/dv/model
 COV_UNIT_FLAGS := -CFLAGS -I$(CURDIR)/dv/unit -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -DZVJ_HAVE_MODEL
 
-COV_BINS := $(COV_DIR)/zvj_sim_small $(COV_DIR)/jet_tb_small $(COV_DIR)/sort_tb_small \
-  $(COV_DIR)/cordic_tb_small $(COV_DIR)/readout_tb_small
+COV_BINS := $(COV_DIR)/jet_tb_small $(COV_DIR)/sort_tb_small $(COV_DIR)/cordic_tb_small \
+  $(COV_DIR)/readout_tb_small
+ifneq ($(filter small,$(COV_GRIDS)),)
+COV_BINS += $(COV_DIR)/zvj_sim_small
+endif
 ifneq ($(filter full,$(COV_GRIDS)),)
 COV_BINS += $(COV_DIR)/zvj_sim
 endif
@@ -68,6 +75,7 @@ $(COV_DIR)/readout_tb_small: $(COV_DEPS) $(COV_UNIT_DEPS)
 # The report is printed even when a run fails, and either failure fails the target.
 coverage: $(COV_BINS)
 	@status=0; \
+	export COV_DIR=$(COV_DIR) COV_TIMEOUT=$(COV_TIMEOUT); \
 	bash $(COV_SRC)/run.sh $(COV_GRIDS) || status=1; \
 	bash $(COV_SRC)/report.sh || status=1; \
 	exit $$status

@@ -2,7 +2,7 @@
 set -u
 cd "$(dirname "$0")/../.."
 
-out=build/coverage
+out=${COV_DIR:-build/coverage}
 limit=${COV_LIMIT:-90}
 
 # INPUTS

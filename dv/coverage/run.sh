@@ -3,12 +3,13 @@ set -u
 cd "$(dirname "$0")/../.."
 
 grids=${*:-small}
-out=build/coverage
+out=${COV_DIR:-build/coverage}
 tests=dv/tests/tests.txt
 known=dv/tests/known_issues.txt
 unit_seeds=${COV_UNIT_SEEDS:-1 2}
 unit_events=${COV_UNIT_EVENTS:-300}
 jobs=2
+run_timeout=${COV_TIMEOUT:-1200}
 
 rm -rf "$out/data" "$out/logs"
 mkdir -p "$out/data" "$out/logs"
@@ -19,7 +20,7 @@ mkdir -p "$out/data" "$out/logs"
 run() {
   local name=$1
   shift
-  timeout 1200 "$@" +verilator+coverage+file+$out/data/$name.dat \
+  timeout "$run_timeout" "$@" +verilator+coverage+file+$out/data/$name.dat \
     >"$out/logs/$name.log" 2>&1 </dev/null
   echo "$name $? $out/data/$name.dat" >>"$out/runs.txt"
 }
