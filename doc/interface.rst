@@ -438,7 +438,7 @@ The rules where events meet in the ring and the derandomizer are:
   since reset, counting this one. It does not follow CNT_CLEAR and does not
   saturate.
 * The L1A counters include an L1A from the fourth cycle after it, and a read
-  whose setup phase is in that cycle or later sees it. BUSY_CYCLES counts the
+  whose sample cycle is that cycle or later sees it. BUSY_CYCLES counts the
   cycles in which ``o_busy`` is high and includes a cycle from two cycles
   later.
 
@@ -461,13 +461,38 @@ Records leave in L1A order on the AXI4-Stream port, 21 words each, with
 Registers
 ---------
 
-APB4, 32-bit data, 12-bit byte address. A transfer completes with no wait
-state. While ``i_rst_n`` is low, ``o_pready`` is low and no transfer
+APB4, 32-bit data, 12-bit byte address. Writes complete without wait
+states. Every read takes two wait states, because the read data passes a
+two-stage registered multiplexer. The first access cycle of a read is its
+sample cycle, in which the addressed word is picked from the registers, and
+``o_pready`` is high in the third access cycle with ``o_prdata`` and
+``o_pslverr``. ``o_pready`` is high only in the access cycle that completes a
+transfer. While ``i_rst_n`` is low, ``o_pready`` is low and no transfer
 completes. Unmapped addresses, and writes to read-only registers, complete
 with ``o_pslverr`` high, read data zero and no effect. Writes honour
 ``i_pstrb``. Lanes at or above ``N_PHI`` and eta indices at or above
 ``N_ETA`` are unmapped in the tables, and their bits in LANE_ENABLE and
 TOWER_MASK read zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - transfer
+     - addresses
+     - wait states
+     - ``o_pready`` high in
+   * - write
+     - every address, mapped or not, read-only or not
+     - 0
+     - first access cycle
+   * - read
+     - every address, mapped or not
+     - 2
+     - third access cycle
+   * - write or read whose access phase is held across a reset
+     - every address
+     - as above, counted from the first cycle after the reset
+     - first or third cycle after the reset
 
 .. list-table::
    :header-rows: 1
@@ -630,9 +655,15 @@ Counters and registers that meet
   column that is read after the write completes. Tests that compare with the
   reference model change tables only while ENABLE is clear and no frame is
   open.
-* A read returns the values held in the cycle of its setup phase, so a
-  hardware update or a table write in the setup or access cycle is not seen
-  by that read.
+* A read returns the values held in its sample cycle, STATUS included. A
+  hardware update made at the end of the sample cycle or in the wait states
+  after it (a counter increment, a STICKY set) is not seen by that read and
+  is seen by the next one. An update made at the end of the setup cycle is
+  held in the sample cycle, so it is seen.
+* APB carries one transfer at a time, so a register write never falls
+  inside the wait states of a read. A read after a write to the same word
+  returns the written value, because the write completes before the read's
+  setup phase.
 * ``i_paddr[1:0]`` are ignored. A write with every strobe low to a
   read-write register completes and changes nothing.
 * CTRL.ENABLE and CTRL.CNT_CLEAR share byte 0, so a counter clear also
@@ -646,7 +677,9 @@ opens, frames in flight are dropped, ``o_gt_valid`` and ``o_daq_tvalid`` are
 low, L1As are ignored and not counted, ``o_busy`` is low, APB transfers do
 not complete, and every register, counter, queue, ring slot and
 derandomizer entry returns to its reset state. In the first cycle after
-``i_rst_n`` returns high a header at the lane inputs opens a frame normally
-and an APB access phase completes. Event numbers restart at 0. Datapath flops
-are not reset. Every valid bit and event tag is, so no stale value reaches an
+``i_rst_n`` returns high a header at the lane inputs opens a frame normally,
+an APB write access phase completes, and a read access phase is the sample
+cycle of the read, which completes with the reset values two cycles later. A
+read whose wait states are cut by reset is sampled again in the first cycle
+after it. Event numbers restart at 0. Datapath flops are not reset. Every valid bit and event tag is, so no stale value reaches an
 output.

@@ -27,5 +27,6 @@ rtl/zvj_ram_sp.sv
 rtl/zvj_readout_match.sv
 rtl/zvj_readout_stream.sv
 rtl/zvj_readout.sv
+rtl/zvj_regs_read.sv
 rtl/zvj_regs.sv
 rtl/zvj_top.sv

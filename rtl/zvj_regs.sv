@@ -60,7 +60,7 @@ module zvj_regs
   localparam int N_READOUT_COUNT = 8;
 
   localparam int INDEX_W = 7;
-  localparam int N_INDEX = 2 ** INDEX_W;
+  localparam int READ_WAIT = 2;  // wait states of every read
   localparam int N_ISO = ISO_ETA_BINS * ISO_ET_BINS;
 
   // RESET VALUES
@@ -135,29 +135,25 @@ module zvj_regs
   logic                                         counter_clear;
 
   // APB
+  logic        [               11:2]            addr_r;  // PADDR of the cycle before
   region_e                                      region;
   logic        [                5:0]            fixed_index;
   logic        [        INDEX_W-1:0]            table_index;
   logic                                         tower_mask_half;
   logic                                         mapped;
   logic                                         read_only;
-  logic                                         slverr_nxt;
-  logic                                         slverr_r;
-  logic        [               31:0]            read_word;
-  logic        [               31:0]            reset_word;
-  logic        [               31:0]            rdata_nxt;
-  logic        [               31:0]            rdata_r;
+  logic                                         write_error;
   logic                                         write_en;
   logic        [               27:0]            strobe_mask;  // up to the widest field
+
+  // READ
+  logic        [               31:0]            fixed_word;
+  logic                                         read_ready;
+  logic        [               31:0]            read_data;
+  logic                                         read_error;
+
   logic        [          N_ETA-1:0]            tower_write_mask;  // eta bits of the addressed word
   logic        [          N_ETA-1:0]            tower_write_data;
-
-  // READ VIEWS
-  logic        [  N_LANE_ENABLE-1:0][     31:0] lane_enable_word;
-  logic        [        N_INDEX-1:0][     31:0] gain_word;
-  logic        [        N_INDEX-1:0][     63:0] tower_mask_word;
-  logic        [        N_INDEX-1:0][     31:0] hdr_count_word;
-  logic        [        N_INDEX-1:0][     31:0] trl_count_word;
 
   // Only word addresses are decoded, and PPROT carries nothing for this block.
 `pragma diagnostic push
@@ -166,16 +162,24 @@ module zvj_regs
 `pragma diagnostic pop
   assign unused_apb = ^{i_pprot, i_paddr[1:0]};
 
+  // ADDRESS REGISTER
+  // PADDR is stable from the setup phase to the end of the transfer, so in
+  // every access cycle the registered copy equals it and the decode starts
+  // at a flop.
+  always_ff @(posedge i_clk) begin
+    addr_r <= i_paddr[11:2];
+  end
+
   // ADDRESS DECODE
   always_comb begin
-    fixed_index     = i_paddr[7:2];
-    table_index     = i_paddr[8:2];
-    tower_mask_half = i_paddr[2];
+    fixed_index     = addr_r[7:2];
+    table_index     = addr_r[8:2];
+    tower_mask_half = addr_r[2];
     region          = REGION_NONE;
     mapped          = 1'b0;
     read_only       = 1'b0;
 
-    casez (i_paddr[11:8])
+    casez (addr_r[11:8])
       4'b0000: region = REGION_FIXED;
       4'b0001: region = REGION_GAIN;
       4'b01??: region = REGION_TOWER_MASK;
@@ -187,9 +191,9 @@ module zvj_regs
     endcase
 
     if (region == REGION_GAIN) begin
-      table_index = {1'b0, i_paddr[7:2]};
+      table_index = {1'b0, addr_r[7:2]};
     end else if (region == REGION_TOWER_MASK) begin
-      table_index = i_paddr[9:3];
+      table_index = addr_r[9:3];
     end
 
     case (region)
@@ -212,146 +216,74 @@ module zvj_regs
       default: mapped = 1'b0;
     endcase
 
-    slverr_nxt = !mapped || (i_pwrite && read_only);
+    write_error = !mapped || read_only;
   end
 
-  // READ VIEWS
+  // FIXED REGISTERS
   always_comb begin
-    lane_enable_word = '0;
-    for (int lane = 0; lane < N_PHI; lane++) begin
-      lane_enable_word[lane/32][lane%32] = lane_enable_r[lane];
-    end
-
-    gain_word = '0;
-    for (int eta = 0; eta < N_ETA; eta++) begin
-      gain_word[eta][11:0]  = gain_em_r[eta];
-      gain_word[eta][27:16] = gain_had_r[eta];
-    end
-
-    tower_mask_word = '0;
-    for (int lane = 0; lane < N_PHI; lane++) begin
-      tower_mask_word[lane][N_ETA-1:0] = tower_mask_r[lane];
-    end
-
-    hdr_count_word = '0;
-    trl_count_word = '0;
-    for (int lane = 0; lane < N_PHI; lane++) begin
-      hdr_count_word[lane][CNT_W-1:0] = hdr_count_r[lane];
-      trl_count_word[lane][CNT_W-1:0] = trl_count_r[lane];
-    end
-  end
-
-  // READ MUX
-  always_comb begin
-    read_word = '0;
-
-    case (region)
-      REGION_FIXED: begin
-        case (int'(fixed_index))
-          FIXED_ID: read_word = ID_VALUE;
-          FIXED_CTRL: read_word[CTRL_ENABLE] = enable_r;
-          FIXED_STATUS: read_word[1:0] = {i_busy, i_frame_open};
-          FIXED_STICKY: read_word[STICKY_W-1:0] = sticky_r;
-          FIXED_JET_SEED: read_word[9:0] = thresholds_r.jet_seed;
-          FIXED_EG_SEED: read_word[8:0] = thresholds_r.eg_seed;
-          FIXED_TAU_SEED: read_word[9:0] = thresholds_r.tau_seed;
-          FIXED_PU_THRESHOLD: read_word[9:0] = thresholds_r.pu_threshold;
-          FIXED_MET_THRESHOLD: read_word[9:0] = thresholds_r.met_threshold;
-          FIXED_HT_THRESHOLD: read_word[15:0] = thresholds_r.ht_threshold;
-          FIXED_BUSY_THRESHOLD: read_word[3:0] = busy_threshold_r;
-          FIXED_EVENT_COUNT: read_word = event_count_r;
-          default: begin
-            if (int'(fixed_index) >= FIXED_LANE_ENABLE
-                && int'(fixed_index) < FIXED_LANE_ENABLE + N_LANE_ENABLE) begin
-              read_word = lane_enable_word[fixed_index[1:0]];
-            end else if (int'(fixed_index) >= FIXED_READOUT_COUNT
-                && int'(fixed_index) < FIXED_READOUT_COUNT + N_READOUT_COUNT) begin
-              read_word = readout_count_r[fixed_index[2:0]];
-            end
+    fixed_word = '0;
+    case (int'(fixed_index))
+      FIXED_ID: fixed_word = ID_VALUE;
+      FIXED_CTRL: fixed_word[CTRL_ENABLE] = enable_r;
+      FIXED_STATUS: fixed_word[1:0] = {i_busy, i_frame_open};
+      FIXED_STICKY: fixed_word[STICKY_W-1:0] = sticky_r;
+      FIXED_JET_SEED: fixed_word[9:0] = thresholds_r.jet_seed;
+      FIXED_EG_SEED: fixed_word[8:0] = thresholds_r.eg_seed;
+      FIXED_TAU_SEED: fixed_word[9:0] = thresholds_r.tau_seed;
+      FIXED_PU_THRESHOLD: fixed_word[9:0] = thresholds_r.pu_threshold;
+      FIXED_MET_THRESHOLD: fixed_word[9:0] = thresholds_r.met_threshold;
+      FIXED_HT_THRESHOLD: fixed_word[15:0] = thresholds_r.ht_threshold;
+      FIXED_BUSY_THRESHOLD: fixed_word[3:0] = busy_threshold_r;
+      FIXED_EVENT_COUNT: fixed_word = event_count_r;
+      default: begin
+        for (int lane = 0; lane < N_PHI; lane++) begin
+          if (int'(fixed_index) == FIXED_LANE_ENABLE + lane / 32) begin
+            fixed_word[lane%32] = lane_enable_r[lane];
           end
-        endcase
-      end
-      REGION_GAIN: read_word = gain_word[table_index];
-      REGION_TOWER_MASK: begin
-        read_word = tower_mask_half ? tower_mask_word[table_index][63:32]
-            : tower_mask_word[table_index][31:0];
-      end
-      REGION_HDR_ERR: read_word = hdr_count_word[table_index];
-      REGION_TRL_ERR: read_word = trl_count_word[table_index];
-      REGION_EG_ISO: read_word[ISO_W-1:0] = eg_iso_r[table_index[6:4]][table_index[3:0]];
-      REGION_TAU_ISO: read_word[ISO_W-1:0] = tau_iso_r[table_index[6:4]][table_index[3:0]];
-      REGION_NONE: read_word = '0;
-      default: read_word = '0;
-    endcase
-  end
-
-  // RESET IMAGE
-  // An access can complete in the first cycle after reset with its setup
-  // phase in reset. Its read data is taken from the reset values, because in
-  // the first reset cycle the flops still hold their old contents.
-  always_comb begin
-    reset_word = '0;
-
-    case (region)
-      REGION_FIXED: begin
-        case (int'(fixed_index))
-          FIXED_ID: reset_word = ID_VALUE;
-          FIXED_CTRL: reset_word[CTRL_ENABLE] = CTRL_ENABLE_RESET;
-          FIXED_STATUS: reset_word[1:0] = {i_busy, i_frame_open};
-          FIXED_JET_SEED: reset_word[9:0] = THRESHOLDS_RESET.jet_seed;
-          FIXED_EG_SEED: reset_word[8:0] = THRESHOLDS_RESET.eg_seed;
-          FIXED_TAU_SEED: reset_word[9:0] = THRESHOLDS_RESET.tau_seed;
-          FIXED_PU_THRESHOLD: reset_word[9:0] = THRESHOLDS_RESET.pu_threshold;
-          FIXED_MET_THRESHOLD: reset_word[9:0] = THRESHOLDS_RESET.met_threshold;
-          FIXED_HT_THRESHOLD: reset_word[15:0] = THRESHOLDS_RESET.ht_threshold;
-          FIXED_BUSY_THRESHOLD: reset_word[3:0] = BUSY_THRESHOLD_RESET;
-          default: begin
-            for (int lane = 0; lane < N_PHI; lane++) begin
-              if (int'(fixed_index) == FIXED_LANE_ENABLE + lane / 32) begin
-                reset_word[lane%32] = 1'b1;
-              end
-            end
+        end
+        for (int index = 0; index < N_READOUT_COUNT; index++) begin
+          if (int'(fixed_index) == FIXED_READOUT_COUNT + index) begin
+            fixed_word = readout_count_r[index];
           end
-        endcase
-      end
-      REGION_GAIN: begin
-        if (int'(table_index) < N_ETA) begin
-          reset_word[11:0]  = GAIN_RESET;
-          reset_word[27:16] = GAIN_RESET;
         end
       end
-      REGION_EG_ISO, REGION_TAU_ISO: reset_word[ISO_W-1:0] = ISO_RESET;
-      REGION_TOWER_MASK, REGION_HDR_ERR, REGION_TRL_ERR, REGION_NONE: reset_word = '0;
-      default: reset_word = '0;
     endcase
   end
 
-  // READ DATA AND ERROR
-  // Both are formed in the setup phase so the access phase returns flops.
-  always_comb begin
-    rdata_nxt = '0;
-    if (i_psel && !i_pwrite && !slverr_nxt) begin
-      rdata_nxt = i_rst_n ? read_word : reset_word;
-    end
-  end
+  // READ PATH
+  // Kept in a module of its own, so synthesis maps the multiplexer apart
+  // from the write logic of the same flops. Mapped together in one netlist
+  // the two grow by about half.
+  zvj_regs_read #(
+      .N_ETA(N_ETA),
+      .N_PHI(N_PHI)
+  ) u_read (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_psel      (i_psel),
+      .i_penable   (i_penable),
+      .i_pwrite    (i_pwrite),
+      .i_addr      (addr_r),
+      .i_mapped    (mapped),
+      .o_ready     (read_ready),
+      .o_rdata     (read_data),
+      .o_error     (read_error),
+      .i_fixed_word(fixed_word),
+      .i_gain_em   (gain_em_r),
+      .i_gain_had  (gain_had_r),
+      .i_tower_mask(tower_mask_r),
+      .i_hdr_count (hdr_count_r),
+      .i_trl_count (trl_count_r),
+      .i_eg_iso    (eg_iso_r),
+      .i_tau_iso   (tau_iso_r)
+  );
 
-  // The response also loads in reset, to cover an access phase held across it.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rdata_r  <= rdata_nxt;
-      slverr_r <= i_psel && slverr_nxt;
-    end else if (i_psel && !i_penable) begin
-      rdata_r  <= rdata_nxt;
-      slverr_r <= slverr_nxt;
-    end
-  end
-
-  assign o_pready  = i_rst_n;
-  assign o_prdata  = rdata_r;
-  assign o_pslverr = slverr_r;
+  assign o_pready  = i_rst_n && i_psel && i_penable && (i_pwrite || read_ready);
+  assign o_prdata  = read_data;
+  assign o_pslverr = i_pwrite ? write_error : read_error;
 
   // WRITE
-  assign write_en  = i_psel && i_penable && i_pwrite && i_rst_n && !slverr_r;
+  assign write_en  = i_psel && i_penable && i_pwrite && i_rst_n && !write_error;
 
   always_comb begin
     for (int bit_index = 0; bit_index < $bits(strobe_mask); bit_index++) begin
@@ -547,19 +479,67 @@ module zvj_regs
     else $fatal(1, "zvj_regs: grid %0d x %0d does not fit the register map", N_ETA, N_PHI);
   end
 
-  logic setup_phase;
-  logic access_phase;
-  logic access_done;
+  logic             setup_phase;
+  logic             access_phase;
+  logic             access_done;
+  logic       [1:0] wait_count_r;  // wait states of the transfer so far
 
   assign setup_phase  = i_psel && !i_penable;
   assign access_phase = i_psel && i_penable;
   assign access_done  = access_phase && o_pready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !access_phase || o_pready) begin
+      wait_count_r <= '0;
+    end else begin
+      wait_count_r <= wait_count_r + 2'd1;
+    end
+  end
+
+  // REFERENCE READ
+  // Indexed lookup of the addressed word, taken in the first access cycle
+  // and compared with the response, so a read never returns a later or
+  // earlier value.
+  logic [32:0] reference_word;  // error flag and data
+  logic [32:0] reference_r;
+
+  always_comb begin
+    reference_word = {1'b1, 32'h0};
+    if (mapped) begin
+      reference_word[32] = 1'b0;
+      if (region == REGION_FIXED) begin
+        reference_word[31:0] = fixed_word;
+      end else if (region == REGION_GAIN) begin
+        reference_word[11:0]  = gain_em_r[int'(table_index)];
+        reference_word[27:16] = gain_had_r[int'(table_index)];
+      end else if (region == REGION_TOWER_MASK) begin
+        reference_word[31:0] = 32'(tower_mask_r[int'(table_index)] >> (32 * int'(tower_mask_half)));
+      end else if (region == REGION_HDR_ERR) begin
+        reference_word[CNT_W-1:0] = hdr_count_r[int'(table_index)];
+      end else if (region == REGION_TRL_ERR) begin
+        reference_word[CNT_W-1:0] = trl_count_r[int'(table_index)];
+      end else if (region == REGION_EG_ISO) begin
+        reference_word[ISO_W-1:0] = eg_iso_r[table_index[6:4]][table_index[3:0]];
+      end else begin
+        reference_word[ISO_W-1:0] = tau_iso_r[table_index[6:4]][table_index[3:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (access_phase && !i_pwrite && wait_count_r == '0) begin
+      reference_r <= reference_word;
+    end
+  end
 
   default clocking cb @(posedge i_clk);
   endclocking
 
   a_pready_low_in_reset :
   assert property (!i_rst_n |-> !o_pready);
+
+  a_pready_in_access :
+  assert property (o_pready |-> access_phase);
 
   a_access_after_setup :
   assert property (disable iff (!i_rst_n) access_phase |-> $past(i_psel && !access_done));
@@ -572,6 +552,26 @@ module zvj_regs
 
   a_setup_stable_write :
   assert property (disable iff (!i_rst_n) setup_phase && i_pwrite |=> $stable({i_pwdata, i_pstrb}));
+
+  a_wait_stable :
+  assert property (disable iff (!i_rst_n)
+      access_phase && !o_pready |=> access_phase && $stable({i_paddr, i_pwrite, i_pwdata, i_pstrb}));
+
+  a_write_no_wait :
+  assert property (disable iff (!i_rst_n) access_phase && i_pwrite |-> o_pready);
+
+  a_read_wait :
+  assert property (disable iff (!i_rst_n)
+      access_phase && !i_pwrite |-> o_pready == (int'(wait_count_r) == READ_WAIT));
+
+  a_response_known :
+  assert property (disable iff (!i_rst_n) o_pready |-> !$isunknown({o_prdata, o_pslverr}));
+
+  a_read_response_held :
+  assert property (disable iff (!i_rst_n) o_pready && !i_pwrite |=> $stable({o_prdata, read_error}));
+
+  a_read_sample :
+  assert property (disable iff (!i_rst_n) o_pready && !i_pwrite |-> {o_pslverr, o_prdata} == reference_r);
 
   a_sticky_set_wins :
   assert property (disable iff (!i_rst_n) i_link_error |=> sticky_r[STICKY_LINK_ERROR]);

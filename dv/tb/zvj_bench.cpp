@@ -38,7 +38,8 @@ uint64_t word64(const VlWide<N>& signal, int word) {
 }
 
 constexpr int kMaxReports = 5;
-constexpr int kApbTimeout = 16;
+constexpr int kApbReadWait = 2;  // wait states of every read
+constexpr int kApbWriteWait = 0;
 constexpr int kDrainCycles = kLatencyLimit + 16;
 constexpr uint64_t kRingSlots = 128;
 constexpr uint64_t kRingRefused = 8;
@@ -287,19 +288,36 @@ void Bench::drive_apb() {
 
 void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
   if (apb_state_ != ApbState::kAccess) return;
-  if (!dut_->o_pready || !rst_n) {
-    if (rst_n && apb_wait_ == 0) fail_interface("APB wait state on " + register_name(apb_op_.address));
-    if (rst_n && ++apb_wait_ > kApbTimeout) {
-      fail_interface("APB transfer to " + register_name(apb_op_.address) + " never completes");
-      apb_state_ = ApbState::kIdle;
-    }
+  const std::string where = std::string(apb_op_.write ? "write " : "read ") + register_name(apb_op_.address);
+
+  // A transfer held across a reset counts its wait states from the first
+  // cycle after it.
+  if (!rst_n) {
+    apb_wait_ = 0;
+    apb_expect_.reset();
     return;
   }
 
-  const ApbExpect expect = regs_.expect(apb_op_.write, apb_op_.address);
+  // A read returns the registers of its first access cycle, and the model
+  // shows that cycle one cycle later.
+  if (!apb_op_.write && apb_wait_ == 1) apb_expect_ = regs_.expect(false, apb_op_.address);
+
+  const int wait = apb_op_.write ? kApbWriteWait : kApbReadWait;
+  if (!dut_->o_pready) {
+    if (++apb_wait_ > wait) {
+      fail_interface(where + ": no PREADY within " + std::to_string(wait) + " wait states");
+      apb_state_ = ApbState::kIdle;
+      apb_expect_.reset();
+    }
+    return;
+  }
+  if (apb_wait_ != wait)
+    fail_interface(where + " completes after " + std::to_string(apb_wait_) + " wait states, not " +
+                   std::to_string(wait));
+
+  const ApbExpect expect = apb_expect_ ? *apb_expect_ : regs_.expect(apb_op_.write, apb_op_.address);
   const bool slverr = dut_->o_pslverr;
   const uint32_t rdata = dut_->o_prdata;
-  const std::string where = std::string(apb_op_.write ? "write " : "read ") + register_name(apb_op_.address);
   char text[96];
   if (expect.slverr && *expect.slverr != slverr) {
     std::snprintf(text, sizeof text, ": PSLVERR expected %d, seen %d", *expect.slverr, slverr);
@@ -310,6 +328,7 @@ void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
   }
   completed = apb_op_;
   apb_state_ = ApbState::kIdle;
+  apb_expect_.reset();
 }
 
 // OUTPUT MONITOR

@@ -90,6 +90,7 @@ class Bench {
   ApbState apb_state_ = ApbState::kIdle;
   ApbOp apb_op_;
   int apb_wait_ = 0;
+  std::optional<ApbExpect> apb_expect_;  // read, taken in its sample cycle
 
   // FRAME CAPTURE
   std::deque<Expected> expected_;
