@@ -66,6 +66,7 @@ Bench::Bench(const Options& options, VerilatedContext* context)
       upstream_rng_(options.seed * 31 + 11),
       sink_rng_(options.seed * 17 + 3),
       required_(options.required) {
+  clock_.phase = options.seed % kFrameCrossings;
   if (options.daq_stall_burst) burst_start_ = uniform(sink_rng_, static_cast<uint32_t>(options.daq_stall_burst));
   if (!options.known_issues.empty() && !known_.load(options.known_issues)) {
     std::cerr << "zvj_sim: cannot read " << options.known_issues << "\n";
@@ -144,6 +145,14 @@ bool Bench::in_reset(uint64_t cycle) const {
   return false;
 }
 
+void Bench::set_crossing(uint64_t crossing) {
+  if (traffic_.placed_end() > 0 || crossing < cycle_ / kCrossingCycles) {
+    fail_interface("crossing count moved after the first frame");
+    return;
+  }
+  clock_.first = crossing - cycle_ / kCrossingCycles;
+}
+
 // RUN
 
 void Bench::run_to(uint64_t cycle) {
@@ -220,12 +229,13 @@ void Bench::tick() {
     entry.event = closed;
     entry.out = zvj::run_event(closed.in);
     tally(entry);
-    event_crossings_[closed.open_cycle / kCrossingCycles] = closed.in.bx;
+    if (closed.crossing) recorded_[*closed.crossing] = {closed.in.bx, closed.in.bx_split, epoch_, false};
     expected_.push_back(std::move(entry));
   }
   if (completed && completed->write) regs_.write(completed->address, completed->data, completed->strb);
   if (!rst_n) {
     regs_.reset();
+    ++epoch_;
     expected_.clear();
     beat_ = -1;
     ring_.clear();
@@ -258,10 +268,9 @@ void Bench::tick() {
   ++cycle_;
   if (cycle_ % 4096 == 0) {
     traffic_.release(cycle_ - 1);
-    const uint64_t crossing = cycle_ / kCrossingCycles;
+    const uint64_t crossing = clock_.crossing(cycle_);
     const uint64_t keep = static_cast<uint64_t>(options_.l1a_latency) + kOrbitCrossings;
-    while (!event_crossings_.empty() && event_crossings_.begin()->first + keep < crossing)
-      event_crossings_.erase(event_crossings_.begin());
+    while (!recorded_.empty() && recorded_.begin()->first + keep < crossing) recorded_.erase(recorded_.begin());
   }
 }
 
@@ -398,7 +407,11 @@ void Bench::frame_done() {
   for (RingFrame& older : ring_)
     if (older.bx == entry.event.in.bx) older.hidden_from = std::min(older.hidden_from, cycle_ + 1);
   ring_.push_back({ring_written_++, entry.event.in.evnum, entry.event.in.bx, entry.event.in.bx_split,
-                   frame_first_beat_, cycle_, UINT64_MAX, false, entry.out.frame});
+                   frame_first_beat_, cycle_, UINT64_MAX, false, entry.out.frame, entry.event.crossing});
+  if (entry.event.crossing) {
+    const auto recorded = recorded_.find(*entry.event.crossing);
+    if (recorded != recorded_.end()) recorded->second.written = true;
+  }
   if (ring_.size() > kRingSlots + 2) ring_.pop_front();
   check_accuracy(entry);
   const int latency = static_cast<int>(cycle_ - entry.event.trailer_cycle);
@@ -440,7 +453,7 @@ std::optional<uint32_t> Bench::upstream_l1a(uint64_t cycle) {
   if (!generating || cycle % kCrossingCycles != kL1aPhase) return std::nullopt;
   if (upstream_busy_) ++crossings_since_busy_;
 
-  const uint64_t crossing = cycle / kCrossingCycles;
+  const uint64_t crossing = clock_.crossing(cycle);
   const uint64_t latency = static_cast<uint64_t>(options_.l1a_latency);
   if (crossing < latency || upstream_done()) return std::nullopt;
   uint64_t target = crossing - latency;
@@ -448,7 +461,7 @@ std::optional<uint32_t> Bench::upstream_l1a(uint64_t cycle) {
   if (!asked_.empty() && unit_draw(upstream_rng_) < options_.l1a_repeat) {
     target = asked_[uniform(upstream_rng_, static_cast<uint32_t>(asked_.size()))];
   } else {
-    const double rate = event_crossings_.count(target) ? own_rate : options_.l1a_rate;
+    const double rate = recorded_.count(target) ? own_rate : options_.l1a_rate;
     if (unit_draw(upstream_rng_) >= rate) return std::nullopt;
   }
 
@@ -462,19 +475,14 @@ std::optional<uint32_t> Bench::upstream_l1a(uint64_t cycle) {
 
   asked_.push_back(target);
   if (asked_.size() > kRecentL1as) asked_.pop_front();
-  const auto own = event_crossings_.find(target);
-  if (own != event_crossings_.end()) {
-    ++own_l1as_;
-    return own->second;
-  }
-  return static_cast<uint32_t>(target % kOrbitCrossings);
+  return bx_id(target);
 }
 
 bool Bench::upstream_done() const {
   const bool generating = options_.l1a_rate > 0 || options_.l1a_own_rate > 0 || options_.l1a_repeat > 0;
   if (!generating) return true;
-  const uint64_t last = traffic_.placed_end() / kCrossingCycles + 1;
-  return cycle_ / kCrossingCycles > last + static_cast<uint64_t>(options_.l1a_latency);
+  const uint64_t last = clock_.crossing(traffic_.placed_end()) + 1;
+  return clock_.crossing(cycle_) > last + static_cast<uint64_t>(options_.l1a_latency);
 }
 
 bool Bench::daq_ready() {
@@ -492,8 +500,108 @@ bool Bench::daq_ready() {
 
 // READOUT MODEL
 
+Bench::Standing Bench::standing(const RingFrame& entry, uint64_t now) const {
+  const bool frame_leaving = beat_ >= 0 && frame_first_beat_ < now;
+  if (entry.sequence + kRingSlots < ring_written_ || (entry.sequence + kRingSlots == ring_written_ && frame_leaving))
+    return Standing::kRewritten;
+  if (now <= entry.last_beat) return Standing::kEarly;
+  if (now > entry.last_beat + kRingAge) return Standing::kExpired;
+  if (now >= entry.hidden_from) return Standing::kHidden;
+  return Standing::kLive;
+}
+
+// The crossing an L1A asks for is the latest one with its BX ID, because
+// the trigger latency is shorter than an orbit.
+std::optional<uint64_t> Bench::target_crossing(uint32_t bx) const {
+  const uint64_t now = clock_.crossing(cycle_);
+  const uint64_t back = (now + kOrbitCrossings - bx) % kOrbitCrossings;
+  if (bx >= kOrbitCrossings || back > now) return std::nullopt;
+  return now - back;
+}
+
+// The frame that an L1A for this crossing must find, judged from the
+// crossings the node recorded, or none with the reason in own.
+const Bench::RingFrame* Bench::expect_by_crossing(uint64_t crossing, uint64_t writing,
+                                                  std::optional<Own>& own) const {
+  own.reset();
+  const auto recorded = recorded_.find(crossing);
+  if (recorded == recorded_.end()) return nullptr;
+  const Recorded& event = recorded->second;
+  if (event.epoch != epoch_) {
+    own = kOwnLost;
+    return nullptr;
+  }
+  if (event.bx_split) {
+    own = kOwnSplit;
+    return nullptr;
+  }
+  if (event.bx != bx_id(crossing)) {
+    own = kOwnRelabeled;
+    return nullptr;
+  }
+
+  const RingFrame* frame = nullptr;
+  for (const RingFrame& entry : ring_)
+    if (entry.crossing == crossing) frame = &entry;
+  if (!frame) {
+    own = event.written ? kOwnRewritten : kOwnEarly;
+    return nullptr;
+  }
+  switch (standing(*frame, cycle_)) {
+    case Standing::kEarly:
+      own = kOwnEarly;
+      return nullptr;
+    case Standing::kExpired:
+      own = kOwnExpired;
+      return nullptr;
+    case Standing::kRewritten:
+      own = kOwnRewritten;
+      return nullptr;
+    case Standing::kHidden:
+      own = kOwnHidden;
+      return nullptr;
+    case Standing::kLive:
+      break;
+  }
+  if (frame->sequence + kRingSlots - kRingRefused < writing)
+    own = kOwnRefused;
+  else if (frame->accepted)
+    own = kOwnDuplicate;
+  return frame;
+}
+
+// The slot matched by BX ID must be the frame of the crossing asked for.
+void Bench::check_target(uint32_t bx, std::optional<uint64_t> target, const RingFrame* expected,
+                         const RingFrame* match) {
+  if (expected == match || target_failures_++ >= kMaxReports) return;
+  const auto name = [](const RingFrame* frame) {
+    if (!frame) return std::string("no slot");
+    std::string text = "event " + std::to_string(frame->evnum);
+    if (frame->crossing) text += " of crossing " + std::to_string(*frame->crossing);
+    return text;
+  };
+  char text[32];
+  std::snprintf(text, sizeof text, "L1A for BX 0x%03x", bx);
+  std::cout << "zvj_sim: cycle " << cycle_ << ": " << text;
+  if (target) std::cout << " (crossing " << *target << ")";
+  std::cout << " matches " << name(match) << ", expected " << name(expected) << "\n";
+}
+
+// Orbits with matched L1As for crossings less than a ring age before and
+// after their start
+void Bench::note_wrap(const RingFrame& frame) {
+  if (!frame.crossing) return;
+  const uint64_t reach = kRingAge / kCrossingCycles;
+  const uint64_t orbit = *frame.crossing / kOrbitCrossings;
+  const uint64_t position = *frame.crossing % kOrbitCrossings;
+  if (position < reach) wrap_after_.insert(orbit);
+  if (position >= kOrbitCrossings - reach) wrap_before_.insert(orbit + 1);
+}
+
 // The ring is judged in the L1A cycle and the derandomizer two cycles later,
-// when the match completes.
+// when the match completes. Every L1A is judged twice, by BX ID as the
+// design does and by the crossing it asks for, and both must find the same
+// frame.
 void Bench::accept_l1a(uint32_t bx) {
   const uint64_t now = cycle_;
   regs_.count_readout(RegModel::kReceived);
@@ -502,22 +610,22 @@ void Bench::accept_l1a(uint32_t bx) {
   // Next slot to be written, or the one being written
   uint64_t writing = ring_written_;
   if (!ring_.empty() && ring_.back().last_beat >= now) --writing;
-  const bool frame_leaving = beat_ >= 0 && frame_first_beat_ < now;
 
   const RingFrame* match = nullptr;
   for (auto entry = ring_.rbegin(); entry != ring_.rend(); ++entry) {
-    const bool visible = entry->last_beat < now && now <= entry->last_beat + kRingAge && now < entry->hidden_from;
-    bool overwritten = false;
-    if (entry->sequence + kRingSlots < ring_written_) {
-      overwritten = true;
-    } else if (entry->sequence + kRingSlots == ring_written_) {
-      overwritten = frame_leaving;
-    }
-    if (entry->bx == bx && !entry->bx_split && visible && !overwritten) {
+    if (entry->bx == bx && !entry->bx_split && standing(*entry, now) == Standing::kLive) {
       match = &*entry;
       break;
     }
   }
+
+  // By crossing
+  const std::optional<uint64_t> target = target_crossing(bx);
+  std::optional<Own> own;
+  const RingFrame* expected = target ? expect_by_crossing(*target, writing, own) : nullptr;
+  if (target && recorded_.count(*target)) ++own_l1as_;
+  if (own) ++own_[*own];
+  check_target(bx, target, expected, match);
 
   if (!match) {
     ++outcomes_[kUnmatched];
@@ -529,7 +637,7 @@ void Bench::accept_l1a(uint32_t bx) {
     ++outcomes_[kDuplicate];
     regs_.count_readout(RegModel::kDuplicate);
   } else {
-    pending_.push_back({now, match->sequence, l1a_since_reset_});
+    pending_.push_back({now, match->sequence, l1a_since_reset_, expected == match && !own});
   }
 }
 
@@ -548,6 +656,7 @@ void Bench::decide_l1a() {
       ++outcomes_[kOverflow];
       regs_.count_readout(RegModel::kOverflow);
       regs_.set_overflow();
+      if (l1a.own) ++own_[kOwnOverflow];
       const bool generated = options_.l1a_rate > 0 || options_.l1a_own_rate > 0 || options_.l1a_repeat > 0;
       if (generated && static_cast<uint32_t>(options_.busy_reaction) <= regs_.busy_threshold() &&
           obedient_overflows_++ == 0)
@@ -557,6 +666,8 @@ void Bench::decide_l1a() {
     frame->accepted = true;
     ++outcomes_[kMatched];
     regs_.count_readout(RegModel::kMatched);
+    if (l1a.own) ++own_[kOwnMatched];
+    note_wrap(*frame);
 
     Record record{};
     record[0] = frame->evnum | (uint64_t{frame->bx} << 24) | (uint64_t{l1a.count & 0xFFF} << 36) |
@@ -709,6 +820,37 @@ void Bench::report_isolation() {
   }
 }
 
+// The matches must be exactly the L1As for recorded crossings that none of
+// the readout rules refuses.
+void Bench::report_crossings(uint64_t l1as) {
+  if (!l1as) return;
+  uint64_t refused = 0;
+  for (int own = kOwnDuplicate; own < kOwnOutcomes; ++own) refused += own_[own];
+  const uint64_t expected = own_l1as_ >= refused ? own_l1as_ - refused : 0;
+  const auto count = [&](Own own) { return static_cast<unsigned long long>(own_[own]); };
+  std::printf("zvj_sim: readout by crossing: %llu L1As for events of this node, less %llu duplicate, %llu too old "
+              "(%llu refused, %llu expired, %llu rewritten), %llu overflow",
+              static_cast<unsigned long long>(own_l1as_), count(kOwnDuplicate),
+              count(kOwnRefused) + count(kOwnExpired) + count(kOwnRewritten), count(kOwnRefused), count(kOwnExpired),
+              count(kOwnRewritten), count(kOwnOverflow));
+  const std::pair<Own, const char*> others[] = {{kOwnSplit, "BX_SPLIT"},
+                                                {kOwnLost, "lost in a reset"},
+                                                {kOwnEarly, "before the frame was written"},
+                                                {kOwnRelabeled, "recorded under another BX ID"},
+                                                {kOwnHidden, "hidden by a later frame"}};
+  for (const auto& other : others)
+    if (own_[other.first]) std::printf(", %llu %s", count(other.first), other.second);
+  std::printf(", give %llu matches\n", static_cast<unsigned long long>(expected));
+
+  if (target_failures_)
+    std::cout << "zvj_sim: " << target_failures_ << " L1As found another frame than the one of their crossing\n";
+  if (expected != outcomes_[kMatched] || own_l1as_ < refused) {
+    ++target_failures_;
+    std::printf("zvj_sim: readout: %llu matches, but the crossings give %llu\n",
+                static_cast<unsigned long long>(outcomes_[kMatched]), static_cast<unsigned long long>(expected));
+  }
+}
+
 int Bench::finish() {
   if (!latency_.empty()) {
     if (latency_.size() == 1) {
@@ -744,9 +886,17 @@ int Bench::finish() {
                 live_cycles_ ? 100.0 * static_cast<double>(busy_cycles_) / static_cast<double>(live_cycles_) : 0.0,
                 static_cast<unsigned long long>(live_cycles_), peak_records_, kDerandomizerEntries);
   }
+  report_crossings(l1as);
+
+  uint64_t wraps = 0;
+  for (uint64_t orbit : wrap_before_) wraps += wrap_after_.count(orbit);
+  if (wraps)
+    std::printf("zvj_sim: readout: matched L1As on both sides of %llu orbit starts\n",
+                static_cast<unsigned long long>(wraps));
   const std::map<std::string, uint64_t> reached = {
       {"matched", outcomes_[kMatched]}, {"unmatched", outcomes_[kUnmatched]}, {"duplicate", outcomes_[kDuplicate]},
-      {"too_old", outcomes_[kTooOld]},  {"overflow", outcomes_[kOverflow]},   {"busy", busy_cycles_}};
+      {"too_old", outcomes_[kTooOld]},  {"overflow", outcomes_[kOverflow]},   {"busy", busy_cycles_},
+      {"wrap", wraps}};
   report_isolation();
   for (const std::string& name : required_) {
     if (name == "isolation" || name == "isolation_split") continue;
@@ -783,7 +933,10 @@ int Bench::finish() {
     std::cout << "zvj_sim: frames checked for latency, framing and MET accuracy, not compared with the model "
                  "(--compare)\n";
   std::cout << "zvj_sim: " << passed_ << " events passed, " << failed_ << " failed\n";
-  return (failed_ || interface_failures_ || register_failures_ || accuracy_failures_ || passed_ == 0) ? 1 : 0;
+  return (failed_ || interface_failures_ || register_failures_ || accuracy_failures_ || target_failures_ ||
+          passed_ == 0)
+             ? 1
+             : 0;
 }
 
 }  // namespace zvj_tb

@@ -44,6 +44,8 @@ class Bench {
   int finish();       // closing report, returns the exit status
 
   Traffic& traffic() { return traffic_; }
+  const CrossingClock& clock() const { return clock_; }
+  void set_crossing(uint64_t crossing);  // of the current cycle, before any frame
   uint64_t cycle() const { return cycle_; }
   bool record_open() const { return record_word_ > 0; }
   size_t records_waiting() const { return records_.size(); }
@@ -75,6 +77,7 @@ class Bench {
   VerilatedContext* context_;
   std::unique_ptr<Vzvj_top> dut_;
   Traffic traffic_;
+  CrossingClock clock_;
   RegModel regs_;
   LinkModel link_;
   KnownIssues known_;
@@ -108,14 +111,47 @@ class Bench {
     uint64_t hidden_from;  // a newer frame with the same BX ID was written
     bool accepted;
     Frame frame;
+    std::optional<uint64_t> crossing;
   };
   struct PendingL1a {
     uint64_t cycle;
     uint64_t sequence;  // of the matching frame
     uint32_t count;     // L1As since reset, this one included
+    bool own;           // the crossing model expects the same frame
   };
   using Record = std::array<uint64_t, 21>;
   enum Outcome { kMatched, kUnmatched, kDuplicate, kTooOld, kOverflow, kOutcomes };
+
+  // Where a written frame stands for an L1A in this cycle
+  enum class Standing { kLive, kEarly, kExpired, kRewritten, kHidden };
+  Standing standing(const RingFrame& entry, uint64_t now) const;
+
+  // L1As for crossings that the node recorded, by what became of them
+  enum Own {
+    kOwnMatched,
+    kOwnDuplicate,
+    kOwnRefused,
+    kOwnExpired,
+    kOwnRewritten,
+    kOwnOverflow,
+    kOwnSplit,
+    kOwnLost,
+    kOwnEarly,
+    kOwnRelabeled,
+    kOwnHidden,
+    kOwnOutcomes
+  };
+  struct Recorded {
+    uint32_t bx;
+    bool bx_split;
+    uint64_t epoch;  // reset cycles before it
+    bool written;
+  };
+  std::optional<uint64_t> target_crossing(uint32_t bx) const;
+  const RingFrame* expect_by_crossing(uint64_t crossing, uint64_t writing, std::optional<Own>& own) const;
+  void check_target(uint32_t bx, std::optional<uint64_t> target, const RingFrame* expected, const RingFrame* match);
+  void note_wrap(const RingFrame& frame);
+  void report_crossings(uint64_t l1as);
 
   std::deque<std::pair<uint64_t, uint32_t>> l1a_;  // cycle, BX ID
   std::deque<RingFrame> ring_;
@@ -134,8 +170,9 @@ class Bench {
   // UPSTREAM AND SINK
   Rng upstream_rng_;
   Rng sink_rng_;
-  std::map<uint64_t, uint32_t> event_crossings_;  // crossing of slot 0, BX ID
-  std::deque<uint64_t> asked_;                    // recent crossings with an L1A
+  std::map<uint64_t, Recorded> recorded_;  // by crossing, frames closed by the link
+  uint64_t epoch_ = 0;
+  std::deque<uint64_t> asked_;  // recent crossings with an L1A
   uint64_t last_l1a_ = 0;
   bool upstream_busy_ = false;
   int crossings_since_busy_ = 0;
@@ -163,6 +200,9 @@ class Bench {
   std::map<Group, int> known_misses_;
   std::map<std::string, int> flags_;  // expected outcomes, to show what a run covered
   std::array<uint64_t, kOutcomes> outcomes_{};
+  std::array<uint64_t, kOwnOutcomes> own_{};
+  int target_failures_ = 0;
+  std::set<uint64_t> wrap_before_, wrap_after_;  // orbits with a matched L1A close to their start
   uint64_t own_l1as_ = 0;
   uint64_t withheld_l1as_ = 0;
   uint64_t obedient_overflows_ = 0;

@@ -42,6 +42,13 @@ void Traffic::release(uint64_t cycle) {
   valid_.erase(valid_.begin(), valid_.begin() + static_cast<std::ptrdiff_t>(count));
   data_.erase(data_.begin(), data_.begin() + static_cast<std::ptrdiff_t>(count));
   base_ += count / kNPhi;
+  crossings_.erase(crossings_.begin(), crossings_.lower_bound(base_));
+}
+
+std::optional<uint64_t> Traffic::crossing(uint64_t start) const {
+  const auto found = crossings_.find(start);
+  if (found == crossings_.end()) return std::nullopt;
+  return found->second;
 }
 
 void Traffic::set(uint64_t cycle, int lane, bool valid, uint32_t data) {
@@ -73,7 +80,7 @@ uint64_t Traffic::place(const FramePlan& plan, uint64_t start) {
 
     // Frame words
     const uint32_t reserved = plan.random_reserved ? static_cast<uint32_t>(rng_()) : 0;
-    words[0] = header_word(fault.bx.value_or(plan.bx), reserved);
+    words[0] = header_word(fault.bx.value_or(plan.bx ^ fault.bx_flip), reserved);
     if (fault.bad_header_marker) words[0] ^= 0x400000;
     for (int eta = 0; eta < kNEta; ++eta) {
       uint32_t word = plan.towers[lane * kNEta + eta] & 0xFFFFFF;
@@ -95,6 +102,7 @@ uint64_t Traffic::place(const FramePlan& plan, uint64_t start) {
       set(cycle, lane, valid, valid ? words[slot] : idle_word(rng_));
     }
   }
+  crossings_[start] = plan.crossing;
   placed_end_ = std::max(placed_end_, start + kSlots);
   return start + kSlots;
 }
@@ -135,6 +143,7 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
     event_.in.thr = regs.thresholds();
     event_.in.tab = regs.tables();
     event_.open_cycle = cycle;
+    event_.crossing = traffic.crossing(cycle);
     crc_.assign(kNPhi, 0xFFFF);
 
     int matching = 0;

@@ -42,15 +42,26 @@ class Scenario {
   FramePlan plan(const zvj::EventIn& in) {
     FramePlan result;
     result.towers = in.word;
-    bx_ = (bx_ + 1 + uniform(rng_, 3)) % 3564;
-    result.bx = bx_;
     result.random_reserved = true;
     return result;
   }
 
+  // A frame takes the node's crossing whose window of kFrameCrossings holds
+  // its slot 0, so idle cycles delay it inside the window until a whole
+  // window has passed. Frames shorter than the window (16 x 24) can follow
+  // each other faster than that, and then take the node's next crossing.
+  void stamp(FramePlan& frame, uint64_t start) {
+    const CrossingClock& clock = bench_.clock();
+    frame.crossing = std::max(clock.own_before(clock.crossing(start)), next_crossing_);
+    frame.bx = bx_id(frame.crossing);
+    next_crossing_ = frame.crossing + kFrameCrossings;
+    bx_ = frame.bx;
+  }
+
   // Places a frame gap cycles after the previous one and returns its slot 0.
-  uint64_t send(const FramePlan& frame, uint64_t gap = 0) {
+  uint64_t send(FramePlan frame, uint64_t gap = 0) {
     const uint64_t start = cursor_ + gap;
+    stamp(frame, start);
     cursor_ = bench_.traffic().place(frame, start);
     return start;
   }
@@ -298,7 +309,7 @@ class Scenario {
       FramePlan frame = plan(random_event());
       if (event % 2) {
         const int count = static_cast<int>(uniform(rng_, 1, 5));
-        for (int k = 0; k < count; ++k) frame.faults[random_lane()].bx = frame.bx ^ uniform(rng_, 1, 0xFFF);
+        for (int k = 0; k < count; ++k) frame.faults[random_lane()].bx_flip = uniform(rng_, 1, 0xFFF);
         if (event % 6 == 5) frame.faults[random_lane()].bad_header_marker = true;
       }
       send(frame, random_gap());
@@ -360,7 +371,7 @@ class Scenario {
             fault.crc_flip = static_cast<uint16_t>(uniform(rng_, 1, 0xFFFF));
             break;
           default:
-            fault.bx = frame.bx ^ (1u << uniform(rng_, 12));
+            fault.bx_flip = static_cast<uint16_t>(1u << uniform(rng_, 12));
             break;
         }
       }
@@ -389,9 +400,8 @@ class Scenario {
   void l1a_readout() {
     std::vector<std::pair<uint64_t, uint32_t>> sent;  // trailer cycle, BX ID
     for (int event = 0; event < options_.events; ++event) {
-      FramePlan frame = plan(random_event());
-      const uint64_t start = send(frame, random_gap());
-      sent.push_back({start + kTrailerSlot, frame.bx});
+      const uint64_t start = send(plan(random_event()), random_gap());
+      sent.push_back({start + kTrailerSlot, bx_});
     }
     bench_.daq_ready_percent(75);
     uint64_t next = 0;
@@ -411,20 +421,21 @@ class Scenario {
 
   // READOUT
 
-  // Frames start on a crossing and carry its BX ID, as the upstream trigger
-  // numbers crossings from cycle 0.
+  // Frames start exactly on the node's next crossing
   static uint64_t crossing_start(uint64_t cycle) {
     return (cycle + kCrossingCycles - 1) / kCrossingCycles * kCrossingCycles;
   }
 
   uint64_t send_on_crossing(zvj::EventIn in, uint64_t earliest) {
-    const uint64_t start = crossing_start(earliest);
-    FramePlan frame = plan(in);
-    frame.bx = static_cast<uint32_t>(start / kCrossingCycles % kOrbitCrossings);
-    return send_at(frame, start);
+    const CrossingClock& clock = bench_.clock();
+    const uint64_t crossing = std::max(clock.own_after(clock.crossing(crossing_start(earliest))), next_crossing_);
+    return send_at(plan(in), clock.start(crossing));
   }
 
-  uint64_t crossing_gap() { return uniform(rng_, 8) == 0 ? uniform(rng_, 1, 3) * kCrossingCycles : 0; }
+  // One crossing of the node in 4 * kFrameCrossings is left empty, a quarter
+  // of a crossing per frame at either grid. The too-old tests rely on frames
+  // this dense.
+  uint64_t crossing_gap() { return uniform(rng_, 4 * kFrameCrossings) == 0 ? kCrossingCycles : 0; }
 
   void crossing_events(int count) {
     for (int event = 0; event < count; ++event) {
@@ -460,6 +471,27 @@ class Scenario {
     crossing_events(options_.events - first);
   }
 
+  // Frames on crossings across the end of an orbit, the wrap in the middle
+  // of the run. The last frame of the orbit and the first of the next get
+  // an L1A each after the trigger latency, in the upstream's L1A cycle of
+  // the crossing, and the rest come from the upstream model.
+  void orbit_wrap() {
+    bench_.require("wrap");
+    const uint64_t before = std::min<uint64_t>(options_.events / 2 * kFrameCrossings, kOrbitCrossings - 100);
+    bench_.set_crossing(kOrbitCrossings - before);
+
+    std::vector<uint64_t> sent;
+    for (int event = 0; event < options_.events; ++event) {
+      send_on_crossing(random_event(), cursor_ + crossing_gap());
+      sent.push_back(next_crossing_ - kFrameCrossings);
+    }
+    const auto after = std::lower_bound(sent.begin(), sent.end(), kOrbitCrossings);
+    if (after == sent.begin() || after == sent.end()) return;
+    const uint64_t latency = static_cast<uint64_t>(options_.l1a_latency);
+    for (uint64_t crossing : {*(after - 1), *after})
+      bench_.l1a(bench_.clock().start(crossing + latency) + 1, bx_id(crossing));
+  }
+
   // Frames, then a pause longer than the ring age. L1As for the frames before
   // the pause fall 12 or 40 cycles before or after the age limit.
   void expiry() {
@@ -467,8 +499,7 @@ class Scenario {
     std::vector<std::pair<uint64_t, uint32_t>> sent;  // last beat, BX ID
     for (int event = 0; event < count; ++event) {
       const uint64_t start = send_on_crossing(random_event(), cursor_);
-      const auto bx = static_cast<uint32_t>(start / kCrossingCycles % kOrbitCrossings);
-      sent.push_back({start + kTrailerSlot + kSpecLatency, bx});
+      sent.push_back({start + kTrailerSlot + kSpecLatency, bx_});
     }
 
     const uint64_t age = 8448;
@@ -507,7 +538,7 @@ class Scenario {
     const uint64_t length = 5;
     bench_.reset_at(begin, length);
     bench_.apb_write(begin + length - 1, reg::kBusyThreshold, 5);
-    bench_.l1a(begin + length, static_cast<uint32_t>((begin / kCrossingCycles - 100) % kOrbitCrossings));
+    bench_.l1a(begin + length, bx_id(bench_.clock().crossing(begin) - 100));
     bench_.apb_read(begin + length + 20, reg::kL1aReceived);
     bench_.apb_read(begin + length + 20, reg::kL1aUnmatched);
     bench_.apb_read(begin + length + 20, reg::kBusyThreshold);
@@ -982,7 +1013,7 @@ class Scenario {
     for (int event = 0; event < part; ++event) {
       FramePlan frame = plan(random_event());
       frame.faults[off[0]].silent = true;
-      frame.faults[off[1]].bx = frame.bx ^ 1;
+      frame.faults[off[1]].bx_flip = 1;
       frame.faults[off[2]].crc_flip = 0x8000;
       send(frame, random_gap());
     }
@@ -1148,7 +1179,8 @@ class Scenario {
   zvj::Generator quiet_;
   zvj::Generator full_;
   uint64_t cursor_;
-  uint32_t bx_ = 0;
+  uint64_t next_crossing_ = 0;  // earliest crossing for the next frame
+  uint32_t bx_ = 0;             // of the last frame sent
   RingOffsets eg_ring_;
   RingOffsets tau_ring_;
 };
@@ -1181,6 +1213,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"registers", [&] { scenario.registers(); }},
       {"readout", [&] { scenario.readout(); }},
       {"expiry", [&] { scenario.expiry(); }},
+      {"orbit_wrap", [&] { scenario.orbit_wrap(); }},
       {"readout_reset", [&] { scenario.readout_reset(); }},
       {"met", [&] { scenario.met(); }},
       {"met_symmetric", [&] { scenario.met_symmetric(); }},

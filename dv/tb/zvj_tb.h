@@ -38,6 +38,33 @@ constexpr uint32_t kDerandomizerEntries = 12;
 constexpr uint64_t kCrossingCycles = 11;
 constexpr uint64_t kOrbitCrossings = 3564;
 
+// Crossings per frame of this node, six at 64 x 72 where a frame fills them
+constexpr uint64_t kFrameCrossings = (kSlots + kCrossingCycles - 1) / kCrossingCycles;
+static_assert(kOrbitCrossings % kFrameCrossings == 0, "the node's phase must hold across orbits");
+
+inline uint32_t bx_id(uint64_t crossing) { return static_cast<uint32_t>(crossing % kOrbitCrossings); }
+
+// Bunch crossings as the upstream trigger counts them. Cycle 0 starts
+// crossing first, and the node takes every kFrameCrossings-th crossing from
+// its phase on.
+struct CrossingClock {
+  uint64_t first = 0;
+  uint64_t phase = 0;
+
+  uint64_t crossing(uint64_t cycle) const { return first + cycle / kCrossingCycles; }
+  uint64_t start(uint64_t crossing) const { return (crossing - first) * kCrossingCycles; }
+
+  // The node's latest crossing at or before the given one, or its first
+  uint64_t own_before(uint64_t crossing) const {
+    const uint64_t back = (crossing + kFrameCrossings - phase) % kFrameCrossings;
+    return crossing >= back ? crossing - back : phase;
+  }
+  uint64_t own_after(uint64_t crossing) const {
+    const uint64_t before = own_before(crossing);
+    return before >= crossing ? before : before + kFrameCrossings;
+  }
+};
+
 using Rng = std::mt19937_64;
 
 inline uint32_t uniform(Rng& rng, uint32_t n) { return n ? static_cast<uint32_t>(rng() % n) : 0; }
@@ -58,12 +85,14 @@ struct LaneFault {
   bool bad_header_marker = false;
   bool bad_trailer_marker = false;
   uint16_t crc_flip = 0;
-  std::optional<uint32_t> bx;  // header BX ID other than the frame BX ID
+  uint16_t bx_flip = 0;        // XOR on the frame BX ID
+  std::optional<uint32_t> bx;  // header BX ID in place of the frame BX ID
 };
 
 struct FramePlan {
   Towers towers;
-  uint32_t bx = 0;
+  uint64_t crossing = 0;
+  uint32_t bx = 0;  // BX ID of the crossing, before any lane fault
   std::map<int, LaneFault> faults;  // by lane
   bool random_reserved = false;     // fill ignored bits of header and tower words
 };
@@ -75,6 +104,7 @@ class Traffic {
   explicit Traffic(uint64_t seed) : rng_(seed) {}
   uint64_t length() const { return base_ + valid_.size() / kNPhi; }
   uint64_t placed_end() const { return placed_end_; }  // cycle after the last frame placed
+  std::optional<uint64_t> crossing(uint64_t start) const;  // of the frame placed with slot 0 there
   void extend(uint64_t cycles);
   void release(uint64_t cycle);  // forget the cycles before this one
   void set(uint64_t cycle, int lane, bool valid, uint32_t data);
@@ -93,6 +123,7 @@ class Traffic {
   uint64_t placed_end_ = 0;
   std::vector<uint8_t> valid_;
   std::vector<uint32_t> data_;
+  std::map<uint64_t, uint64_t> crossings_;  // slot 0 cycle, crossing
 };
 
 // REGISTER MAP
@@ -191,6 +222,7 @@ struct LinkEvent {
   zvj::EventIn in;
   uint64_t open_cycle = 0;
   uint64_t trailer_cycle = 0;
+  std::optional<uint64_t> crossing;  // none when no frame was placed at the open cycle
 };
 
 class LinkModel {

@@ -70,7 +70,21 @@ make build/zvj_sim
 ./build/zvj_sim --events 200 --pileup 140 --seed 1 --compare --latency-histogram
 ./build/zvj_sim --scenario crc_error --events 40 --compare
 ./build/zvj_sim --reg JET_SEED=20 --reg GAIN=dv/tests/cases/gain.hex --compare
+./build/zvj_sim --l1a-rate 1/40 --daq-stall 0.3 --events 5000
 ```
+
+The harness counts bunch crossings of 11 cycles from cycle 0 (the
+`orbit_wrap` scenario starts that count late in an orbit) and sends every
+frame for one of the node's own crossings, every sixth at 64 x 72 and every
+second at 16 x 24, on a phase chosen by the seed. A frame's BX ID is its
+crossing number modulo 3,564, and idle cycles between frames move the
+following frames to later crossings. Back-to-back frames at 16 x 24 take 18
+cycles against 22 for two crossings, so they run ahead of the count until a
+gap lets it catch up. The upstream trigger model sends L1As for the
+crossings of every node. Each L1A is judged twice, by BX ID as the design
+does and by the crossing it asks for, and the run fails unless the matches
+equal the L1As for the node's own events less duplicates, too-old L1As
+(refused, expired or rewritten slots) and overflows.
 
 `dv/tests/tests.txt` lists every top-level test with its arguments.
 `dv/tests/known_issues.txt` lists tests and field groups that are known to
@@ -86,7 +100,7 @@ revision.
 | constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 |
 | one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered |
 | objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal |
-| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_readout`), readout testbench | every matched L1A gives exactly one record equal to the model's frame |
+| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules |
 | MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.068 GeV (1.750 GeV against 1.682 GeV, `readout_too_old_small`), so every event is at least 0.185 GeV inside the limit; MHT stays inside the same limit |
 | line and branch coverage at least 90 % | `make coverage` (16 x 24) | 99.7 % of lines, 99.6 % of branches, 32 of 32 cover points hit |
 | sorter and readout properties | `make formal` | see below |
