@@ -76,7 +76,7 @@ and the unit testbenches in ``dv/unit/``.
      - minor
      - The frame is exactly five beats.
      - readout testbench (back-to-back accepts with a stalled DAQ until
-       busy), ``l1a_readout``
+       busy), ``l1a_readout``, ``l1a_latency_500``
    * - A very late L1A could copy a ring slot while it is rewritten.
      - minor
      - A match on one of the eight oldest slots is refused and counted.
