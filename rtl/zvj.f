@@ -1,6 +1,7 @@
 rtl/zvj_pkg.sv
 rtl/zvj_add_tree.sv
 rtl/zvj_crc16.sv
+rtl/zvj_fifo.sv
 rtl/zvj_evq.sv
 rtl/zvj_lane_count.sv
 rtl/zvj_link_rx.sv

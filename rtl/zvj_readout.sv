@@ -2,7 +2,12 @@
 
 module zvj_readout
   import zvj_pkg::*;
-(
+#(
+    parameter int SLOTS   = 128,   // object ring slots, a power of two
+    parameter int EVENTS  = 12,    // derandomizer entries
+    parameter int EXPIRY  = 8448,  // cycles a slot stays valid
+    parameter int REFUSED = 8      // oldest slots refused to an L1A
+) (
     input  logic         i_clk,
     input  logic         i_rst_n,
     // GLOBAL TRIGGER FRAME
@@ -28,21 +33,18 @@ module zvj_readout
   localparam int ROW_W = 256;
   localparam int BX_W = 12;
   localparam int COUNT_W = 12;
-  localparam int SLOTS = 128;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int ROWS = FRAME_BEATS;
   localparam int ROW_IDX_W = $clog2(ROWS);
   localparam int RING_DEPTH = ROWS * SLOTS;
   localparam int RING_ADDR_W = $clog2(RING_DEPTH);
-  localparam int REFUSED = 8;
-  localparam int EXPIRY = 8448;
-  localparam int EVENTS = 12;
   localparam int ENTRY_W = $clog2(EVENTS);
   localparam int FILL_W = $clog2(EVENTS + 1);
-  localparam int DERAND_DEPTH = 64;
+  localparam int LEVEL_W = (FILL_W > 4) ? FILL_W : 4;  // free count against the threshold
+  localparam int DERAND_DEPTH = 2 ** $clog2(EVENTS * ROWS);
   localparam int DERAND_ADDR_W = $clog2(DERAND_DEPTH);
   localparam int STREAM_ROWS = 4;
-  localparam int COPY_MAX = 14;  // L1A to the last derandomizer write
+  localparam int COPY_MAX = 2 * ROWS + 4;  // L1A to the last derandomizer write
   localparam int L1A_GAP = 11;
   localparam int BX_SPLIT_BIT = 40 + FLAG_BX_SPLIT;
 
@@ -307,11 +309,21 @@ module zvj_readout
   );
 
   // BUSY AND COUNTERS
-  logic [FILL_W-1:0] free_nxt;
-  logic              busy_nxt;
+  logic [ FILL_W-1:0] free_nxt;
+  logic [LEVEL_W-1:0] free_level;
+  logic [LEVEL_W-1:0] threshold_level;
+  logic               busy_nxt;
 
   assign free_nxt = FILL_FULL - occupied_nxt;
-  assign busy_nxt = free_nxt <= i_busy_threshold;
+
+  always_comb begin
+    free_level             = '0;
+    free_level[FILL_W-1:0] = free_nxt;
+    threshold_level        = '0;
+    threshold_level[3:0]   = i_busy_threshold;
+  end
+
+  assign busy_nxt = free_level <= threshold_level;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -333,15 +345,29 @@ module zvj_readout
   end
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  initial begin
-    assert (ROWS == 5 && RING_DEPTH <= 2 ** RING_ADDR_W && EVENTS * ROWS <= DERAND_DEPTH)
-    else $fatal(1, "zvj_readout memory layout does not fit");
-    // A matched slot is rewritten no sooner than REFUSED frame periods after
-    // the L1A, less the beats of a frame already in flight.
-    assert (COPY_MAX + ROWS < REFUSED * N_SLOT)
-    else $fatal(1, "zvj_readout copy bound exceeds the refused window");
+  // Sizes are checked at elaboration, so an illegal build stops in every tool.
+  if (ROWS != 5 || RING_DEPTH > 2 ** RING_ADDR_W || EVENTS * ROWS > DERAND_DEPTH) begin : g_bad_layout
+    $error("zvj_readout memory layout does not fit");
   end
+  if (SLOTS < 4 || SLOTS != 2 ** SLOT_W) begin : g_bad_slots
+    $error("zvj_readout SLOTS must be a power of two, at least 4");
+  end
+  if (EVENTS < 2) begin : g_bad_events
+    $error("zvj_readout EVENTS must be at least 2");
+  end
+  if (REFUSED < 1 || REFUSED >= SLOTS) begin : g_bad_refused
+    $error("zvj_readout REFUSED must lie in 1 to SLOTS - 1");
+  end
+  // A matched slot is rewritten no sooner than REFUSED frame periods after
+  // the L1A, less the beats of a frame already in flight.
+  if (COPY_MAX + ROWS >= REFUSED * N_SLOT) begin : g_bad_window
+    $error("zvj_readout copy bound exceeds the refused window");
+  end
+  if (EXPIRY < 1) begin : g_bad_expiry
+    $error("zvj_readout EXPIRY must be at least 1");
+  end
+
+`ifndef SYNTHESIS
 
   // Cycle stamps for the copy bound and the record order
   logic [                31:0]           cycle_r;
@@ -468,9 +494,12 @@ module zvj_readout
   a_overflow_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       overflow |=> o_derand_overflow && o_count_inc[INC_OVERFLOW]);
+  // The range check is constant when EVENTS fills the counter width.
+  /* verilator lint_off CMPCONST */
   a_occupied_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      occupied_r <= FILL_FULL && copy_todo_r + ready_r <= occupied_r);
+      occupied_r <= FILL_FULL && 32'(copy_todo_r) + 32'(ready_r) <= 32'(occupied_r));
+  /* verilator lint_on CMPCONST */
   a_record_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_daq_tvalid && out_word_r == '0 |-> o_daq_tdata[35:24] == alloc_bx_r[out_entry_r]);

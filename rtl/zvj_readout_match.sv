@@ -191,11 +191,11 @@ module zvj_readout_match #(
   end
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  initial begin
-    assert (SLOTS == 2 ** SLOT_W && REFUSED < SLOTS && EXPIRY < 2 ** TIME_W)
-    else $fatal(1, "zvj_readout_match parameters out of range");
+  if (SLOTS < 2 || SLOTS != 2 ** SLOT_W || REFUSED < 1 || REFUSED >= SLOTS || EXPIRY < 1) begin : g_bad_size
+    $error("zvj_readout_match parameters out of range");
   end
+
+`ifndef SYNTHESIS
 
   a_one_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_r |-> $onehot0(hit_r));

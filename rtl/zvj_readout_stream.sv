@@ -33,51 +33,37 @@ module zvj_readout_stream #(
   localparam logic [WORD_INDEX_W-1:0] LAST_WORD = WORD_INDEX_W'(WORDS - 1);
 
   // ROW BUFFER
-  logic [DEPTH-1:0][  ROW_W-1:0] row_data_r;
-  logic [DEPTH-1:0][COUNT_W-1:0] row_count_r;
-  logic [PTR_W-1:0]              head_r;
-  logic [PTR_W-1:0]              tail_r;
-  logic [  PTR_W:0]              fill_r;
-  logic                          pop;
+  logic [  ROW_W-1:0] head_row;
+  logic [COUNT_W-1:0] head_count;
+  logic               head_valid;
+  logic [    PTR_W:0] fill;
+  logic               pop;
 
-  always_ff @(posedge i_clk) begin
-    if (i_row_valid) begin
-      row_data_r[tail_r]  <= i_row_data;
-      row_count_r[tail_r] <= i_row_count;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_r <= '0;
-      tail_r <= '0;
-      fill_r <= '0;
-    end else begin
-      if (i_row_valid) begin
-        tail_r <= tail_r + 1'b1;
-      end
-      if (pop) begin
-        head_r <= head_r + 1'b1;
-      end
-      fill_r <= fill_r + (PTR_W + 1)'(i_row_valid) - (PTR_W + 1)'(pop);
-    end
-  end
+  zvj_fifo #(
+      .WIDTH(ROW_W + COUNT_W),
+      .DEPTH(DEPTH)
+  ) u_rows (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_row_valid),
+      .i_data ({i_row_count, i_row_data}),
+      .i_pop  (pop),
+      .o_valid(head_valid),
+      .o_data ({head_count, head_row}),
+      .o_fill (fill)
+  );
 
   // The row arriving now has been counted against the space since its read
   // was issued, so a read is issued only with room for it and this one.
-  assign o_space = fill_r + (PTR_W + 1)'(i_row_valid) < FILL_DEPTH;
+  assign o_space = fill + (PTR_W + 1)'(i_row_valid) < FILL_DEPTH;
 
   // WORD SELECT
-  logic [       ROW_W-1:0] head_row;
-  logic [     COUNT_W-1:0] head_count;
   logic [WORD_INDEX_W-1:0] word_r;
   logic [             1:0] lane;
   logic [      WORD_W-1:0] word_data;
   logic                    load;
 
-  assign head_row   = row_data_r[head_r];
-  assign head_count = row_count_r[head_r];
-  assign lane       = word_r[1:0] - 2'd1;
+  assign lane = word_r[1:0] - 2'd1;
 
   always_comb begin
     if (word_r == '0) begin
@@ -89,7 +75,7 @@ module zvj_readout_stream #(
 
   // A record starts with two rows buffered, so a burst of copy writes on
   // the derandomizer port cannot stall it after its fifth word.
-  assign load = (word_r == '0 ? fill_r >= FILL_START : fill_r != '0) && (!o_daq_tvalid || i_daq_tready);
+  assign load = (word_r == '0 ? fill >= FILL_START : head_valid) && (!o_daq_tvalid || i_daq_tready);
   assign pop = load && word_r != '0 && lane == LAST_LANE;
 
   // OUTPUT REGISTER
@@ -117,12 +103,11 @@ module zvj_readout_stream #(
   assign o_record_done = o_daq_tvalid && i_daq_tready && o_daq_tlast;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  initial begin
-    assert (DEPTH == 2 ** PTR_W && WORDS_PER_ROW == 4)
-    else $fatal(1, "zvj_readout_stream row buffer must be a power of two");
+  if (WORDS_PER_ROW != 4) begin : g_bad_row
+    $error("zvj_readout_stream rows must hold four words");
   end
 
+`ifndef SYNTHESIS
   a_tdata_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_daq_tvalid && !i_daq_tready |=> $stable(
@@ -133,10 +118,6 @@ module zvj_readout_stream #(
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_daq_tvalid && !i_daq_tready |=> o_daq_tvalid);
-  a_no_overrun :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> fill_r < FILL_DEPTH);
-  a_row_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= FILL_DEPTH);
 `endif
 
 endmodule

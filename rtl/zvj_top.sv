@@ -97,7 +97,12 @@ module zvj_top
   cluster_t [N_TAU-1:0]          tau_list;
 
   // READOUT
-  zvj_readout u_readout (
+  zvj_readout #(
+      .SLOTS  (128),
+      .EVENTS (12),
+      .EXPIRY (8448),
+      .REFUSED(8)
+  ) u_readout (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_frame_valid    (o_gt_valid),

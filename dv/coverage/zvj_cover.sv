@@ -436,7 +436,7 @@ bind zvj_evq zvj_cover_evq #(
 ) u_cover (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_fill (fill_r)
+    .i_fill (fill)
 );
 
 bind zvj_eg_tau zvj_cover_eg_tau #(
