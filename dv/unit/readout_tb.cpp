@@ -19,12 +19,26 @@ namespace {
 static_assert(sizeof(Vzvj_readout::i_frame_data) == port_bytes(256), "frame beat width");
 static_assert(sizeof(Vzvj_readout::o_daq_tdata) == port_bytes(64), "record word width");
 
+// READOUT SIZES, the zvj_readout parameters of this build
+#ifndef READOUT_SLOTS
+#define READOUT_SLOTS 128
+#endif
+#ifndef READOUT_EVENTS
+#define READOUT_EVENTS 12
+#endif
+#ifndef READOUT_EXPIRY
+#define READOUT_EXPIRY 8448
+#endif
+#ifndef READOUT_REFUSED
+#define READOUT_REFUSED 8
+#endif
+
 // READOUT RULES
-constexpr int RING_DEPTH = 128;
-constexpr int OLDEST_REFUSED = 8;
+constexpr int RING_DEPTH = READOUT_SLOTS;
+constexpr int OLDEST_REFUSED = READOUT_REFUSED;
 constexpr int NEWEST_TOO_OLD = RING_DEPTH - OLDEST_REFUSED + 1;  // frames back from the next write
-constexpr int64_t AGE_LIMIT = 8448;
-constexpr int DERAND_DEPTH = 12;
+constexpr int64_t AGE_LIMIT = READOUT_EXPIRY;
+constexpr int DERAND_DEPTH = READOUT_EVENTS;
 constexpr int FRAME_BEATS = 5;
 constexpr int FRAME_WORDS = 4 * FRAME_BEATS;
 constexpr int RECORD_WORDS = 1 + FRAME_WORDS;
@@ -45,6 +59,8 @@ constexpr int L1A_PULSE_WINDOW = 10;  // count pulses of an L1A, cycles after it
 constexpr int SENT_PULSE_WINDOW = 4;  // RECORDS_SENT pulse, cycles after the last word
 constexpr int TAKE_DELAY = 2;  // cycles from an L1A to its derandomizer decision
 constexpr int64_t RING_TURNOVER = int64_t{RING_DEPTH} * N_SLOT;
+// BUSY_THRESHOLD for most of the run, below the derandomizer depth so o_busy can fall
+constexpr int BASE_THRESHOLD = DERAND_DEPTH > 3 ? 3 : DERAND_DEPTH - 1;
 
 static_assert(L1A_PULSE_WINDOW < L1A_SPACING, "pulse windows of two L1As must not overlap");
 
@@ -150,7 +166,7 @@ class Bench {
   int repeat_percent = 0;
   int split_percent = 0;
   std::deque<std::pair<int, bool>> forced;  // bx (or -1 to keep the orbit) and split of next frames
-  int threshold = 3;
+  int threshold = BASE_THRESHOLD;
   double ready_probability = 1.0;
   int64_t stall_until = 0;
   bool hold_last_word = false;  // sink waits before a last word until release_cycle
@@ -786,7 +802,7 @@ int Bench::finish() {
 // DIRECTED TEST
 void directed(Bench& bench) {
   const int64_t turnover = RING_TURNOVER;
-  bench.threshold = 3;
+  bench.threshold = BASE_THRESHOLD;
   bench.reset_sequence(8, false, false);
 
   // ENTRY INTO THE RING
@@ -909,7 +925,7 @@ void directed(Bench& bench) {
     bench.ready_probability = 1.0;
     bench.run(300);
   }
-  bench.threshold = 3;
+  bench.threshold = BASE_THRESHOLD;
 
   // RESET INSIDE A RECORD
   bench.ready_probability = 0.3;
@@ -937,7 +953,7 @@ void directed(Bench& bench) {
 
 // RANDOM TEST
 void random_test(Bench& bench, int events) {
-  bench.threshold = 3;
+  bench.threshold = BASE_THRESHOLD;
   bench.reset_sequence(8, false, false);
   bench.traffic.on = true;
   while (bench.l1a_count() < events && !bench.stopped()) {

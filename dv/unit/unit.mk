@@ -43,10 +43,14 @@ define unit_build
 	  > $(2)/build.log 2>&1 || { cat $(2)/build.log; exit 1; }
 endef
 
+# The ring8 build shrinks the readout itself, on the small grid.
+UNIT_READOUT_RING8 := SLOTS=8 EVENTS=2 EXPIRY=300 REFUSED=2
+
 UNIT_BINS := $(BUILD)/jet_tb/jet_tb $(BUILD)/jet_tb/jet_tb_small \
   $(BUILD)/sort_tb/sort_tb $(BUILD)/sort_tb/sort_tb_small \
   $(BUILD)/cordic_tb/cordic_tb $(BUILD)/cordic_tb/cordic_tb_small \
-  $(BUILD)/readout_tb/readout_tb $(BUILD)/readout_tb/readout_tb_small
+  $(BUILD)/readout_tb/readout_tb $(BUILD)/readout_tb/readout_tb_small \
+  $(BUILD)/readout_tb/readout_tb_ring8
 
 .PHONY: unit-build unit-test
 
@@ -79,6 +83,11 @@ $(BUILD)/readout_tb/readout_tb: $(UNIT_DIR)/readout_tb.cpp $(UNIT_TB_DEPS) $(UNI
 
 $(BUILD)/readout_tb/readout_tb_small: $(UNIT_DIR)/readout_tb.cpp $(UNIT_TB_DEPS) $(UNIT_READOUT_RTL)
 	$(call unit_build,$@,$(BUILD)/obj_readout_tb/small,zvj_readout,$(UNIT_SMALL),$<,$(UNIT_READOUT_RTL))
+
+$(BUILD)/readout_tb/readout_tb_ring8: $(UNIT_DIR)/readout_tb.cpp $(UNIT_TB_DEPS) $(UNIT_READOUT_RTL)
+	$(call unit_build,$@,$(BUILD)/obj_readout_tb/ring8,zvj_readout,\
+	  $(UNIT_SMALL) $(UNIT_READOUT_RING8:%=-DREADOUT_%),$<,\
+	  $(UNIT_READOUT_RING8:%=-G%) $(UNIT_READOUT_RTL))
 
 # Every binary runs the directed list and random events at each seed. A run
 # fails on any mismatch, and the target fails when one run does.
