@@ -14,10 +14,12 @@ SORT_SVA_RTL := rtl/zvj_pkg.sv rtl/zvj_sort_rank.sv rtl/zvj_sort_merge.sv rtl/zv
 SORT_SVA_SIZES := small:-GN_IN=3:-GK=2:-GKEY_W=4:-GPAY_W=2:-GLATENCY=9 \
   wide:-GN_IN=7:-GK=4:-GKEY_W=6:-GPAY_W=3:-GLATENCY=12
 
-READOUT_SVA_RTL := rtl/zvj_pkg.sv rtl/zvj_ram_sp.sv rtl/zvj_readout_match.sv \
+READOUT_SVA_RTL := rtl/zvj_pkg.sv rtl/zvj_fifo.sv rtl/zvj_ram_sp.sv rtl/zvj_readout_match.sv \
   rtl/zvj_readout_stream.sv rtl/zvj_readout.sv $(FORMAL_DIR)/readout_formal.sv \
   $(FORMAL_DIR)/readout_sva.sv $(FORMAL_DIR)/readout_tb.sv
-READOUT_SVA_MODES := dense:-GSPARSE_DATA=0 sparse:-GSPARSE_DATA=1
+# The proof size with sparse frames, and the product size with dense frames
+READOUT_SVA_MODES := proof:-GSLOTS=4:-GEVENTS=2:-GEXPIRY=44:-GREFUSED=2:-GSPARSE_DATA=1 \
+  dense:-GSPARSE_DATA=0
 
 .PHONY: formal formal-proofs formal-sva FORCE
 
@@ -69,5 +71,5 @@ formal-sva:
 	    || { tail -20 $(FORMAL_BUILD)/sva/readout_$$name.run; echo "formal-sva readout $$name: FAIL"; exit 1; }; \
 	  grep -q "all checks fired" $(FORMAL_BUILD)/sva/readout_$$name.run \
 	    || { tail -5 $(FORMAL_BUILD)/sva/readout_$$name.run; echo "formal-sva readout $$name: FAIL"; exit 1; }; \
-	  echo "formal-sva readout $$name: PASS, $$(grep 'records' $(FORMAL_BUILD)/sva/readout_$$name.run)"; \
+	  echo "formal-sva readout $$name: PASS, $$(grep 'records, word 0' $(FORMAL_BUILD)/sva/readout_$$name.run)"; \
 	done

@@ -18,7 +18,18 @@ module readout_sva (
     input logic        sparse_ok,
     input logic        start_ok,
     input logic        count_ok,
-    input logic        busy_ok
+    input logic        busy_ok,
+    input logic        reaction_ok,
+    input logic        track_ok,
+    input logic        track_now,
+    input logic        record_done,
+    input logic        model_ok,
+    input logic        slots_ok,
+    input logic        pipe_ok,
+    input logic        stream_ok,
+    input logic        entries_ok,
+    input logic        honour_ok,
+    input logic        content_ok
 );
 
   // STIMULUS
@@ -46,6 +57,11 @@ module readout_sva (
       o_daq_tvalid && !(i_daq_tready && o_daq_tlast) |=> o_daq_tvalid);
 
   // RECORDS
+  a_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_ok);
+  a_track_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_now && o_daq_tvalid && !record_done |=> track_now && o_daq_tvalid);
   a_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owned_ok);
   a_word0 :
@@ -62,6 +78,24 @@ module readout_sva (
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ok);
   a_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_ok);
+  a_reaction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reaction_ok);
+
+  // INDUCTION INVARIANTS
+  a_model :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) model_ok);
+  a_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slots_ok);
+  a_pipe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pipe_ok);
+  a_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_ok);
+  a_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_ok);
+  a_honour :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) honour_ok);
+  a_content :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) content_ok);
 
 endmodule
 
@@ -83,5 +117,16 @@ bind readout_formal readout_sva u_sva (
     .sparse_ok   (sparse_ok),
     .start_ok    (start_ok),
     .count_ok    (count_ok),
-    .busy_ok     (busy_ok)
+    .busy_ok     (busy_ok),
+    .reaction_ok (reaction_ok),
+    .track_ok    (track_ok),
+    .track_now   (track_now),
+    .record_done (record_done),
+    .model_ok    (model_ok),
+    .slots_ok    (slots_ok),
+    .pipe_ok     (pipe_ok),
+    .stream_ok   (stream_ok),
+    .entries_ok  (entries_ok),
+    .honour_ok   (honour_ok),
+    .content_ok  (content_ok)
 );

@@ -4,13 +4,19 @@ module readout_tb
   import zvj_pkg::*;
 #(
     parameter int CYCLES = 200000,
+    parameter int SLOTS = 128,
+    parameter int EVENTS = 12,
+    parameter int EXPIRY = 8448,
+    parameter int REFUSED = 8,
     parameter bit SPARSE_DATA = 1'b0
 );
 
   localparam int FRAME_GAP = N_SLOT - FRAME_BEATS;
   localparam int L1A_GAP = 11;
-  localparam int HISTORY = 160;  // frame BX IDs kept, newest first
-  localparam int PAUSE = 9000;  // longer than the slot expiry
+  localparam int HISTORY = SLOTS + 32;  // frame BX IDs kept, newest first
+  localparam int PAUSE = EXPIRY + 500;  // longer than the slot expiry
+  localparam int BUSY_REACTION = 16;
+  localparam int REACTION_ENTRIES = (BUSY_REACTION + 2) / L1A_GAP;
 
   logic         clk;
   logic         rst_n;
@@ -21,6 +27,7 @@ module readout_tb
   logic [  4:0] word_pick;
   logic         l1a_valid;
   logic [ 11:0] l1a_bx;
+  logic         track;
   logic         daq_tready;
   logic [  3:0] busy_threshold;
   logic         daq_tvalid;
@@ -31,8 +38,12 @@ module readout_tb
   /* verilator lint_on UNUSEDSIGNAL */
 
   readout_formal #(
-      .MODEL_SLOTS(128),
-      .SPARSE_DATA(SPARSE_DATA)
+      .SLOTS        (SLOTS),
+      .EVENTS       (EVENTS),
+      .EXPIRY       (EXPIRY),
+      .REFUSED      (REFUSED),
+      .BUSY_REACTION(BUSY_REACTION),
+      .SPARSE_DATA  (SPARSE_DATA)
   ) u_harness (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -43,6 +54,7 @@ module readout_tb
       .i_word_pick     (word_pick),
       .i_l1a_valid     (l1a_valid),
       .i_l1a_bx        (l1a_bx),
+      .i_track         (track),
       .i_daq_tready    (daq_tready),
       .i_busy_threshold(busy_threshold),
       .o_daq_tvalid    (daq_tvalid),
@@ -65,6 +77,7 @@ module readout_tb
   int                       mode_left;
   logic [       23:0]       event_number;
   logic [        4:0]       frame_pick;
+  logic                     obedient;  // upstream honours o_busy
 
   function automatic logic [255:0] random_row();
     logic [255:0] row;
@@ -140,16 +153,18 @@ module readout_tb
     int pick;
     l1a_valid = 1'b0;
     l1a_bx    = 12'($urandom);
+    track     = 1'($urandom);
     if (l1a_wait > 0) l1a_wait--;
     if (l1a_wait > 0 || $urandom_range(3) != 0) return;
+    if (obedient && int'(u_harness.busy_run_r) >= BUSY_REACTION) return;
 
     pick = $urandom_range(99);
     if (frames > 0 && pick < 50) begin
-      l1a_bx = history[$urandom_range(recent(16))];
+      l1a_bx = history[$urandom_range(recent(SLOTS<16?SLOTS : 16))];
     end else if (pick < 65) begin
       l1a_bx = last_l1a_bx;
-    end else if (frames > 128 && pick < 80) begin
-      l1a_bx = history[$urandom_range(127, 118)];
+    end else if (frames > SLOTS && pick < 80) begin
+      l1a_bx = history[$urandom_range(SLOTS-1, SLOTS-REFUSED-2)];
     end
     l1a_valid   = 1'b1;
     last_l1a_bx = l1a_bx;
@@ -177,6 +192,7 @@ module readout_tb
     word_pick   = 5'($urandom);
     l1a_valid   = 1'b0;
     l1a_bx      = 12'($urandom);
+    track       = 1'($urandom);
     daq_tready  = 1'($urandom);
   endtask
 
@@ -192,17 +208,18 @@ module readout_tb
   int waits;
   int wait_max;
   int expired;
+  int tracked;
+  int honoured_busy;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_harness.record_done) records <= records + 1;
-      if (daq_tvalid && daq_tready && u_harness.word_r == '0) word0_checked <= word0_checked + 1;
-      if (daq_tvalid && daq_tready && u_harness.word_r == u_harness.head.pick) begin
-        picked_checked <= picked_checked + 1;
-      end
-      if (daq_tvalid && daq_tready && u_harness.word_r > 5'd1 &&
-          u_harness.word_r != u_harness.head.pick) begin
-        zero_checked <= zero_checked + 1;
+      if (u_harness.track_now && daq_tvalid && daq_tready) begin
+        if (u_harness.word_r == '0) word0_checked <= word0_checked + 1;
+        if (u_harness.word_r == u_harness.track_record_r.pick) picked_checked <= picked_checked + 1;
+        if (u_harness.word_r > 5'd1 && u_harness.word_r != u_harness.track_record_r.pick) begin
+          zero_checked <= zero_checked + 1;
+        end
       end
       if (u_harness.stalled_r) stalls_checked <= stalls_checked + 1;
       for (int index = 0; index < 5; index++) begin
@@ -213,14 +230,16 @@ module readout_tb
       if (u_harness.wait_r != '0) waits <= waits + 1;
       if (int'(u_harness.wait_r) > wait_max) wait_max <= int'(u_harness.wait_r);
       if (l1a_valid && l1a_expired()) expired <= expired + 1;
+      if (u_harness.track_now && u_harness.record_done) tracked <= tracked + 1;
+      if (u_harness.honoured_r && u_harness.busy && l1a_valid) honoured_busy <= honoured_busy + 1;
     end
   end
 
   function automatic logic l1a_expired();
     logic found = 1'b0;
-    for (int slot = 0; slot < 128; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       found |= u_harness.valid_r[slot] && u_harness.bx_r[slot] == l1a_bx &&
-          u_harness.now_r - u_harness.last_at_r[slot] > 8448;
+          u_harness.age_r[slot] == u_harness.AGE_GONE;
     end
     return found;
   endfunction
@@ -233,21 +252,28 @@ module readout_tb
     tready_mode    = 0;
     mode_left      = 0;
     busy_threshold = 4'd2;
+    obedient       = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      // The second half runs an upstream that honours o_busy with enough
+      // threshold, so the reaction check is armed there.
       if (cycle == CYCLES / 2) begin
         rst_n = 1'b0;
         drive_idle();
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
         restart();
+        obedient       = 1'b1;
+        busy_threshold = 4'(REACTION_ENTRIES);
       end
       drive_frame();
       drive_l1a();
       drive_tready();
-      if ($urandom_range(999) == 0) busy_threshold = 4'($urandom);
+      if ($urandom_range(999) == 0) begin
+        busy_threshold = obedient ? 4'($urandom_range(15, REACTION_ENTRIES)) : 4'($urandom);
+      end
       @(negedge clk);
     end
 
@@ -259,9 +285,13 @@ module readout_tb
     $display("readout_tb: busy %0d cycles, free %0d cycles, start waits %0d, longest %0d cycles",
              busy_cycles, free_cycles, waits, wait_max);
     $display("readout_tb: %0d L1As for expired slots", expired);
+    $display(
+        "readout_tb: %0d tracked records, %0d L1As into a busy readout under the reaction rule",
+        tracked, honoured_busy);
     if (records == 0 || word0_checked == 0 || picked_checked == 0 || stalls_checked == 0 ||
         outcomes[0] == 0 || outcomes[1] == 0 || outcomes[2] == 0 || outcomes[3] == 0 ||
         outcomes[4] == 0 || busy_cycles == 0 || free_cycles == 0 || waits == 0 || expired == 0 ||
+        tracked == 0 || honoured_busy == 0 ||
         (SPARSE_DATA && zero_checked == 0)) begin
       $fatal(1, "readout_tb: a check never fired");
     end

@@ -45,7 +45,11 @@ fi
 mode=$(awk '$1 == "mode" {print $2}' "$dir/config.sby" 2>/dev/null)
 depth=$(awk '$1 == "depth" {print $2}' "$dir/config.sby" 2>/dev/null)
 case $mode in
-  prove) bound=unbounded ;;
+  prove)
+    engine=$(awk '/^\[engines\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $1, $2; exit}' \
+      "$dir/config.sby" 2>/dev/null)
+    if [ "$engine" = "abc pdr" ]; then bound="unbounded, pdr"; else bound="unbounded, k ${depth:-20}"; fi
+    ;;
   cover) bound="cover to depth ${depth:-20}" ;;
   bmc) bound="depth ${depth:-20}" ;;
   *) bound="mode ${mode:-unknown}" ;;
