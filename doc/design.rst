@@ -292,3 +292,68 @@ against every slot in one cycle. A slot becomes invalid 8,448 cycles after
 its write, so after a pause in the frames no event of an earlier orbit can
 match. The eight oldest slots are refused, so a copy never reads a slot
 while it is rewritten. Ring writes take priority over every read.
+
+The sizes are parameters of zvj_readout (``SLOTS``, ``EVENTS``, ``EXPIRY``,
+``REFUSED``), and zvj_top passes the values above. The ring memory has
+``5 * SLOTS`` rows, addressed by row and slot, and the derandomizer memory
+``5 * EVENTS`` rows rounded up to a power of two (64 at 12 events). Both go
+through zvj_ram_sp, which picks fakeram7_64x256 up to 64 rows and tiles of
+fakeram7_256x256 above that when ``ZVJ_ASAP7_MACROS`` is defined. The copy of
+a matched event is written to the derandomizer at most ``2 * 5 + 4`` = 14
+cycles after the L1A. The refused window must outlast that copy plus a frame
+already in flight, so elaboration stops unless ``REFUSED * N_SLOT`` exceeds 19.
+The unit testbench runs at the full size, on the 16 x 24 grid, and at 8
+slots, 2 entries and a 300-cycle expiry on the 16 x 24 grid.
+
+The event-info queue and the streamer's row buffer are both zvj_fifo, a FIFO
+of power-of-two depth with a registered fill count. It ignores a push when
+full and a pop when empty, and asserts that neither happens.
+
+Readout proofs
+~~~~~~~~~~~~~~
+
+We prove the readout with SymbiYosys at 4 slots, 2 derandomizer entries, a
+44-cycle expiry and 2 refused slots, on the 16 x 24 grid, where frames come
+every 18 cycles. The proofs use four BX IDs, which with four slots still gives
+repeated IDs, IDs that match nothing and every outcome. The harness
+(readout_formal) keeps its own slot table and derandomizer count and follows
+one L1A that the solver picks with ``i_track``. When the model matches it,
+the harness notes how many records are owed ahead of it and counts them down
+as records end, so the tracked record is known when it starts. Because the
+tracked L1A is arbitrary, a property shown for it holds for every L1A, and no
+property needs a depth per record.
+
+* ``readout.control`` closes by k-induction at depth 24 (smtbmc with yices).
+  It shows that the outcome pulses and ``o_derand_overflow`` equal the model
+  for every L1A, so an L1A that finds no room is counted as an overflow and
+  no other matched L1A is dropped. It also shows that no word leaves without
+  an owed record, that the tracked record is still owed until it ends, that
+  a record owed to an idle stream starts within 24 cycles whatever TREADY
+  does, the AXI4-Stream hold and TLAST rules, ``o_busy`` and BUSY_CYCLES, and
+  that with a threshold of at least 1 an upstream that stops 16 cycles after
+  ``o_busy`` rises never meets an overflow.
+* The induction needs invariants, which are asserted with the properties:
+  the model's bookkeeping (L1A pipeline, frame beats, unique valid BX IDs),
+  the design's slot table against the model's table one cycle late (valid,
+  BX ID, time left, accepted, refused window), the match pipeline, the entry
+  counts and row positions from the ring copy to the output register, and
+  for the reaction rule how long ``o_busy`` has been high when the
+  derandomizer is one entry short of full or full.
+* ``readout.content`` checks the tracked record word by word: word 0 with
+  the header fields and the L1A count, and the frame words. Frames are
+  sparse there (zero outside the header and one picked word), so a word
+  taken from the wrong row, lane or entry shows up. It is bounded model
+  checking to depth 24, which reaches only the first words of the first
+  record, far short of three records back to back. The induction for it
+  does not close yet. Its invariants (ring rows of every filled slot, the
+  tracked entry, its derandomizer rows and row buffer places) hold in
+  simulation, but at depth 8 the step fails on the slot table, and deeper
+  steps run past the time limit. Exactly-once and order across several
+  records rest on the readout testbench and the top-level tests until then.
+* ``readout.cover`` reaches a tracked record, an overflow, a duplicate, a
+  too-old L1A, an expired slot and a tracked record sent with the
+  derandomizer full.
+
+Every check is also a concurrent assertion in readout_sva, bound into the
+same harness and run by ``make formal-sva`` in Verilator, at the proof size
+with sparse frames and at the full size with dense frames.

@@ -386,6 +386,38 @@ whichever comes first, and never valid for an event with BX_SPLIT. The age
 limit keeps an L1A from matching an event of an earlier orbit after a pause
 in the frames.
 
+The sizes are parameters of zvj_readout. zvj_top sets them to the values
+used throughout this section:
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - zvj_top
+     - meaning
+     - legal values
+   * - ``SLOTS``
+     - 128
+     - object ring slots
+     - a power of two, at least 4
+   * - ``EVENTS``
+     - 12
+     - derandomizer entries
+     - at least 2
+   * - ``EXPIRY``
+     - 8448
+     - cycles a slot stays valid after its last beat
+     - at least 1
+   * - ``REFUSED``
+     - 8
+     - oldest slots refused to an L1A
+     - 1 to ``SLOTS - 1``, and ``REFUSED * N_SLOT`` above 19
+
+Elaboration stops with an error for any other value. The last rule keeps a
+slot from being rewritten before the copy of a matched event has finished,
+which takes at most 14 cycles after the L1A, plus the five beats of a frame
+already under way.
+
 An L1A is matched against every valid slot at once. The outcome is exactly
 one of:
 
@@ -429,7 +461,10 @@ The rules where events meet in the ring and the derandomizer are:
   L1A, counting the record finished in that cycle as free. ``o_busy`` is registered and
   follows the free count one cycle later, so it rises three cycles after the
   L1A that takes the entry. Upstream must allow for this in its reaction
-  time.
+  time. If upstream sends no L1A later than ``R`` cycles after it first sees
+  ``o_busy`` high, and ``BUSY_THRESHOLD`` is at least ``(R + 2) / 11``
+  rounded down, no L1A is refused for overflow. For ``R`` up to 19 a
+  threshold of 1 is enough.
 * Records leave in L1A order. Inside a record ``o_daq_tvalid`` stays high
   until the last word is accepted. With ``i_daq_tready`` high, the first word
   of a record leaves within 24 cycles of the later of its match and the end
