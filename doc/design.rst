@@ -302,8 +302,8 @@ fakeram7_256x256 above that when ``ZVJ_ASAP7_MACROS`` is defined. The copy of
 a matched event is written to the derandomizer at most ``2 * 5 + 4`` = 14
 cycles after the L1A. The refused window must outlast that copy plus a frame
 already in flight, so elaboration stops unless ``REFUSED * N_SLOT`` exceeds 19.
-The unit testbench runs at the full size, on the 16 x 24 grid, and at 8
-slots, 2 entries and a 300-cycle expiry on the 16 x 24 grid.
+The unit testbench runs the full size on both grids, and 8 slots, 2 entries,
+a 300-cycle expiry and 2 refused slots on the 16 x 24 grid.
 
 The event-info queue and the streamer's row buffer are both zvj_fifo, a FIFO
 of power-of-two depth with a registered fill count. It ignores a push when
