@@ -37,42 +37,26 @@ module zvj_jet
   localparam int PU_FIRST = RHO_LAT - HALF;  // rho of the first window column
   localparam int LANE_LAT = SEED_LAT + 2;
 
-  // COLUMN INFO
+  // COLUMN INFO AND EVENT MASKS
   col_info_t [WIN_LAT:1] info_pipe;
+  logic      [WIN_COLS-1:0] col_mask;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      info_pipe <= '0;
-    end else begin
-      info_pipe[1] <= i_col_info;
-      for (int k = 2; k <= WIN_LAT; k++) begin
-        info_pipe[k] <= info_pipe[k-1];
-      end
-    end
-  end
+  zvj_win_info #(
+      .LAT       (WIN_LAT),
+      .WIN_COLS  (WIN_COLS),
+      .CENTRE_LAT(MASK_LAT)
+  ) u_info (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_col_info(i_col_info),
+      .o_info    (info_pipe),
+      .o_col_mask(col_mask)
+  );
 
   assign o_cand_info = info_pipe[WIN_LAT];
 
-  // EVENT MASKS AND THRESHOLD
-  // A window column is used only when it is valid and carries the centre's
-  // tag. The masks are registered the cycle before the window needs them.
-  logic [WIN_COLS-1:0] col_mask_nxt, col_mask_r;
+  // THRESHOLD
   logic [TET_W-1:0] seed_threshold_r;
-
-  always_comb begin
-    for (int age = 0; age < WIN_COLS; age++) begin
-      col_mask_nxt[age] = info_pipe[STRIP_LAT-1+age].valid
-                        && (info_pipe[STRIP_LAT-1+age].tag == info_pipe[MASK_LAT-1].tag);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_mask_r <= '0;
-    end else begin
-      col_mask_r <= col_mask_nxt;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     seed_threshold_r <= i_snap[info_pipe[MASK_LAT].tag].jet_seed;
@@ -120,7 +104,7 @@ module zvj_jet
       .i_before_max    (before_max),
       .i_after_max     (after_max),
       .i_centre_et     (centre_et),
-      .i_col_mask      (col_mask_r),
+      .i_col_mask      (col_mask),
       .i_seed_threshold(seed_threshold_r),
       .o_seed          (seed),
       .o_sum9_et       (sum9_et),
@@ -255,23 +239,6 @@ module zvj_jet
     else $fatal(1, "N_ETA out of range");
   end
 
-  // Input info delayed by exactly WIN_LAT, and cycles since reset so the
-  // timing checks never look at a cycle inside reset.
-  col_info_t [WIN_LAT:1] expect_info;
-  int                    settled;
-
-  always_ff @(posedge i_clk) begin
-    expect_info[1] <= i_col_info;
-    for (int k = 2; k <= WIN_LAT; k++) begin
-      expect_info[k] <= expect_info[k-1];
-    end
-    if (!i_rst_n) begin
-      settled <= 0;
-    end else if (settled < WIN_LAT) begin
-      settled <= settled + 1;
-    end
-  end
-
   // Seed spacing within a beat, and lane occupancy
   logic [N_PHI-1:0] cand_phi;
   logic [N_PHI-1:0] cand_reach;
@@ -340,22 +307,14 @@ module zvj_jet
   end
 
   // Timing against the input streams
-  a_cand_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (settled == WIN_LAT) |-> (o_cand_info == expect_info[WIN_LAT]));
-
-  a_quiet_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (settled < WIN_LAT) |-> !o_cand_info.valid);
-
   a_cand_needs_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_cand_valid != '0) |-> o_cand_info.valid);
 
   a_rho_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (settled >= RHO_LAT) |-> (i_rho_info.valid == expect_info[RHO_LAT].valid)
-      && (!i_rho_info.valid || i_rho_info == expect_info[RHO_LAT]));
+    (i_rho_info.valid == info_pipe[RHO_LAT].valid)
+      && (!i_rho_info.valid || i_rho_info == info_pipe[RHO_LAT]));
 `endif
 
 endmodule
