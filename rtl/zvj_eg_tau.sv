@@ -70,13 +70,6 @@ module zvj_eg_tau
 
   localparam logic [ETA_CODES-1:0][ROW_W-1:0] ETA_BIN = eta_bins();
 
-  function automatic logic [BIN_W-1:0] et_bin(input logic [CLU_ET_W-1:BIN_SHIFT] et_coarse);
-    if (et_coarse[CLU_ET_W-1:BIN_SHIFT+BIN_W] != '0) begin
-      return '1;
-    end
-    return et_coarse[BIN_SHIFT+BIN_W-1:BIN_SHIFT];
-  endfunction
-
   // COLUMN INFO AND EVENT MASKS
   col_info_t [CLU_LAT:1] info_pipe;
   logic      [WIN_COLS-1:0] col_mask;
@@ -266,6 +259,26 @@ module zvj_eg_tau
     tau_lane_phi_r       <= tau_lane_phi_nxt;
   end
 
+  // ISOLATION ET BINS
+  // ET above the last bin reads the last bin.
+  logic [N_CLU_LANES-1:0][BIN_W-1:0] eg_bin;
+  logic [N_CLU_LANES-1:0][BIN_W-1:0] tau_bin;
+
+  always_comb begin
+    for (int l = 0; l < N_CLU_LANES; l++) begin
+      if (eg_lane_et_r[l][CLU_ET_W-1:BIN_SHIFT+BIN_W] != '0) begin
+        eg_bin[l] = '1;
+      end else begin
+        eg_bin[l] = eg_lane_et_r[l][BIN_SHIFT+BIN_W-1:BIN_SHIFT];
+      end
+      if (tau_lane_et_r[l][CLU_ET_W-1:BIN_SHIFT+BIN_W] != '0) begin
+        tau_bin[l] = '1;
+      end else begin
+        tau_bin[l] = tau_lane_et_r[l][BIN_SHIFT+BIN_W-1:BIN_SHIFT];
+      end
+    end
+  end
+
   // TABLE ENTRIES
   iso_t [N_CLU_LANES-1:0] eg_limit_r;
   iso_t [N_CLU_LANES-1:0] tau_limit_r;
@@ -293,8 +306,8 @@ module zvj_eg_tau
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < N_CLU_LANES; l++) begin
-      eg_limit_r[l]  <= eg_row_r[et_bin(eg_lane_et_r[l][CLU_ET_W-1:BIN_SHIFT])];
-      tau_limit_r[l] <= tau_row_r[et_bin(tau_lane_et_r[l][CLU_ET_W-1:BIN_SHIFT])];
+      eg_limit_r[l]  <= eg_row_r[eg_bin[l]];
+      tau_limit_r[l] <= tau_row_r[tau_bin[l]];
     end
     eg_limit_et_r         <= eg_lane_et_r;
     eg_limit_iso_r        <= eg_lane_iso_r;
