@@ -32,8 +32,20 @@ module zvj_sort
   localparam int CLU_HOLD_LAT = SORT_HOLD - CLU_AT;
   localparam int CLU_KEY_W = CLU_ET_W + ETA_W + PHI_W;
 
+  // KEYS
+  // Ties in ET go to the lower eta, then to the lower phi. The flags take
+  // no part in the order.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [JET_KEY_W-1:0] jet_key_of(jet_t jet);
+    return {jet.et, ~jet.eta, ~jet.phi};
+  endfunction
+
+  function automatic logic [CLU_KEY_W-1:0] clu_key_of(cluster_t cluster);
+    return {cluster.et, ~cluster.eta, ~cluster.phi};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // JETS
-  // Ties in ET go to the lower eta, then to the lower phi.
   logic [N_JET_LANES-1:0][JET_KEY_W-1:0] jet_key;
   logic [N_JET_LANES-1:0][JET_OBJ_W-1:0] jet_obj;
   logic [      N_JET-1:0][JET_OBJ_W-1:0] jet_list;
@@ -41,7 +53,7 @@ module zvj_sort
   tag_t                                  jet_tag;
 
   for (genvar lane = 0; lane < N_JET_LANES; lane++) begin : g_jet_key
-    assign jet_key[lane] = {i_jet[lane].et, ~i_jet[lane].eta, ~i_jet[lane].phi};
+    assign jet_key[lane] = jet_key_of(i_jet[lane]);
     assign jet_obj[lane] = i_jet[lane];
   end
 
@@ -81,8 +93,8 @@ module zvj_sort
   tag_t                                  tau_tag;
 
   for (genvar lane = 0; lane < N_CLU_LANES; lane++) begin : g_clu_key
-    assign eg_key[lane]  = {i_eg[lane].et, ~i_eg[lane].eta, ~i_eg[lane].phi};
-    assign tau_key[lane] = {i_tau[lane].et, ~i_tau[lane].eta, ~i_tau[lane].phi};
+    assign eg_key[lane]  = clu_key_of(i_eg[lane]);
+    assign tau_key[lane] = clu_key_of(i_tau[lane]);
     assign eg_obj[lane]  = i_eg[lane];
     assign tau_obj[lane] = i_tau[lane];
   end
@@ -133,18 +145,49 @@ module zvj_sort
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  function automatic logic clusters_sorted(cluster_t [N_EG-1:0] list);
+  initial begin
+    assert (N_ETA == zvj_pkg::N_ETA && N_PHI == zvj_pkg::N_PHI)
+    else $fatal(1, "grid parameters differ from zvj_pkg");
+    assert (N_EG <= N_JET && N_TAU <= N_JET && CLU_KEY_W <= JET_KEY_W)
+    else $fatal(1, "cluster lists do not fit the shape of the list check");
+  end
+
+  // Held lists as {present, key} words in the jet list's shape. Shorter
+  // lists and keys are padded with zeros, which read as absent.
+  localparam int CHECK_W = 1 + JET_KEY_W;
+
+  typedef logic [N_JET-1:0][CHECK_W-1:0] check_list_t;
+
+  function automatic logic keys_sorted(check_list_t list);
     logic ok = 1'b1;
-    for (int index = 1; index < N_EG; index++) begin
-      if (list[index] != '0) begin
-        ok &= list[index-1] != '0;
-        ok &= {list[index-1].et, ~list[index-1].eta, ~list[index-1].phi} >
-            {list[index].et, ~list[index].eta, ~list[index].phi};
+    for (int index = 1; index < N_JET; index++) begin
+      if (list[index][CHECK_W-1]) begin
+        ok &= list[index-1] > list[index];
       end
     end
     return ok;
   endfunction
 
+  check_list_t jet_check;
+  check_list_t eg_check;
+  check_list_t tau_check;
+
+  always_comb begin
+    jet_check = '0;
+    eg_check  = '0;
+    tau_check = '0;
+    for (int index = 0; index < N_JET; index++) begin
+      jet_check[index] = {o_jet_list[index] != '0, jet_key_of(o_jet_list[index])};
+    end
+    for (int index = 0; index < N_EG; index++) begin
+      eg_check[index] = {o_eg_list[index] != '0, JET_KEY_W'(clu_key_of(o_eg_list[index]))};
+    end
+    for (int index = 0; index < N_TAU; index++) begin
+      tau_check[index] = {o_tau_list[index] != '0, JET_KEY_W'(clu_key_of(o_tau_list[index]))};
+    end
+  end
+
+  // Clusters
   logic [CLU_HOLD_LAT-1:0] clu_last_seen_r;
 
   always_ff @(posedge i_clk) begin
@@ -161,24 +204,13 @@ module zvj_sort
 
   clu_lists_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      clusters_sorted(o_eg_list) && clusters_sorted(o_tau_list));
+      keys_sorted(eg_check) && keys_sorted(tau_check));
 
   clu_lists_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !eg_load && $past(i_rst_n) |-> $stable(o_eg_list) && $stable(o_tau_list));
 
-  function automatic logic jets_sorted(jet_t [N_JET-1:0] list);
-    logic ok = 1'b1;
-    for (int index = 1; index < N_JET; index++) begin
-      if (list[index] != '0) begin
-        ok &= list[index-1] != '0;
-        ok &= {list[index-1].et, ~list[index-1].eta, ~list[index-1].phi} >
-            {list[index].et, ~list[index].eta, ~list[index].phi};
-      end
-    end
-    return ok;
-  endfunction
-
+  // Jets
   logic [HOLD_LAT-1:0] last_seen_r;
   tag_t                last_tag_r  [HOLD_LAT];
 
@@ -192,13 +224,8 @@ module zvj_sort
     for (int stage = 1; stage < HOLD_LAT; stage++) last_tag_r[stage] <= last_tag_r[stage-1];
   end
 
-  initial begin
-    assert (N_ETA == zvj_pkg::N_ETA && N_PHI == zvj_pkg::N_PHI)
-    else $fatal(1, "grid parameters differ from zvj_pkg");
-  end
-
   jet_list_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jets_sorted(o_jet_list));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) keys_sorted(jet_check));
 
   jet_list_loaded_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jet_load == last_seen_r[HOLD_LAT-1]);
