@@ -71,7 +71,7 @@ module zvj_eg_tau
   localparam logic [ETA_CODES-1:0][ROW_W-1:0] ETA_BIN = eta_bins();
 
   // COLUMN INFO AND EVENT MASKS
-  col_info_t [CLU_LAT:1] info_pipe;
+  col_info_t [   CLU_LAT:1] info_pipe;
   logic      [WIN_COLS-1:0] col_mask;
 
   zvj_win_info #(

@@ -38,7 +38,7 @@ module zvj_jet
   localparam int LANE_LAT = SEED_LAT + 2;
 
   // COLUMN INFO AND EVENT MASKS
-  col_info_t [WIN_LAT:1] info_pipe;
+  col_info_t [   WIN_LAT:1] info_pipe;
   logic      [WIN_COLS-1:0] col_mask;
 
   zvj_win_info #(

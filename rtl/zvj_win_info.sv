@@ -10,7 +10,7 @@ module zvj_win_info
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  col_info_t                i_col_info,
-    output col_info_t [     LAT:1]   o_info,      // i_col_info delayed by the index
+    output col_info_t [       LAT:1] o_info,      // i_col_info delayed by the index
     output logic      [WIN_COLS-1:0] o_col_mask   // by age, registered
 );
 
@@ -58,8 +58,7 @@ module zvj_win_info
 `ifndef SYNTHESIS
   initial begin
     assert (STRIP_LAT >= 2 && STRIP_LAT + WIN_COLS - 1 <= LAT)
-    else $fatal(1, "window of %0d columns centred at stage %0d does not fit %0d stages",
-                WIN_COLS, CENTRE_LAT, LAT);
+    else $fatal(1, "window does not fit the info pipe");
   end
 
   // Input info delayed by exactly LAT, and cycles since reset so the
@@ -84,8 +83,7 @@ module zvj_win_info
     (settled == LAT) |-> (o_info[LAT] == expect_info[LAT]));
 
   a_quiet_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (settled < LAT) |-> !o_info[LAT].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (settled < LAT) |-> !o_info[LAT].valid);
 
   for (genvar age = 0; age < WIN_COLS; age++) begin : g_mask_check
     a_mask :
