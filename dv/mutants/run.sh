@@ -9,7 +9,9 @@ root=$PWD
 table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
-export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_BASEDIR=$root/build
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_BASEDIR=$root/build
+fi
 
 # TEST COMMANDS
 # Unit testbenches run their directed list; top-level tests run their line of
