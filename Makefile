@@ -51,6 +51,7 @@ include dv/unit/unit.mk
 include dv/model/model.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
+include dv/gatesim/gatesim.mk
 
 test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check regs-header-check
 	bash dv/run_tests.sh

@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+dir=${1:-build/gatesim}
+
+# STEP TIMES
+# A step that has not run in this build is listed as such, never left out.
+printf "%-28s %12s %12s\n" step elapsed "peak memory"
+for step in synth:synthesis verilate:"Verilator build" test:"Verilator test" \
+  iverilog:"Icarus compile" reset:"Icarus reset run"; do
+  file=$dir/${step%%:*}.time
+  name=${step#*:}
+  if [ ! -f "$file" ]; then
+    printf "%-28s %12s\n" "$name" "not run"
+    continue
+  fi
+  elapsed=$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$file")
+  rss=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$file")
+  status=$(sed -n 's/.*Exit status: //p' "$file")
+  if [ -z "$elapsed" ] || [ -z "$rss" ]; then
+    printf "%-28s %12s\n" "$name" "no figures"
+    continue
+  fi
+  printf "%-28s %12s %9.2f GB" "$name" "$elapsed" "$(echo "$rss / 1048576" | bc -l)"
+  [ -n "$status" ] && [ "$status" != 0 ] && printf "  exit status %s" "$status"
+  printf "\n"
+done

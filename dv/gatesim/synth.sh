@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+repo=$(cd "$(dirname "$0")/../.." && pwd)
+out=${1:-$repo/build/gatesim/zvj_top_small.v}
+work=$repo/build/gatesim/flow
+src=$work/src
+flow=${FLOW_HOME:-/opt/orfs/flow}
+variant=gatesim_small
+results=$work/results/asap7/zvj/$variant
+
+# yosys abc hangs with a long TMPDIR or with TERM unset
+export TMPDIR=/tmp
+export TERM=${TERM:-xterm}
+
+# SOURCE SNAPSHOT
+# The flow reads a copy, so the working tree can change under the run, and
+# old results are removed so the netlist always comes from this snapshot.
+mkdir -p "$src"
+rsync -a --delete --exclude build --exclude .git "$repo/" "$src/"
+git -C "$repo" describe --always --dirty >"$work/revision"
+rm -rf "$results" "$work/logs/asap7/zvj/$variant" "$work/objects/asap7/zvj/$variant"
+
+# SYNTHESIS
+make -f "$flow/Makefile" \
+  FLOW_HOME="$flow" \
+  DESIGN_CONFIG="$src/syn/config.mk" \
+  WORK_HOME="$work" \
+  DESIGN_NAME=zvj_top \
+  FLOW_VARIANT="$variant" \
+  ZVJ_GRID=small \
+  NUM_CORES=2 \
+  "$results/1_2_yosys.v" >"$work/make.log" 2>&1 || {
+  tail -n 30 "$work/make.log" >&2
+  exit 1
+}
+
+cp "$results/1_2_yosys.v" "$out"
+
+# CELL COUNT
+stat=$work/reports/asap7/zvj/$variant/synth_stat.txt
+cells=$(awk '/=== design hierarchy ===/ { top = 1 } top && / cells$/ { print $1; exit }' "$stat")
+macros=$(grep -c '^ *fakeram7_[0-9x]* ' "$out")
+echo "zvj_top 16 x 24: $cells cells, of them $macros RAM macros"
