@@ -6,6 +6,11 @@ GATESIM_NETLIST := $(GATESIM)/zvj_top_small.v
 GATESIM_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATESIM_CELLS := $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v) $(GATESIM_CELL_DIR)/empty.v
 GATESIM_MACROS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
+
+# Verilator expands the UDP tables of the platform flop for every instance,
+# which makes about four times the C++ of a plain flop, so its build takes
+# the flop from dv/gatesim/zvj_gate_flop.v. Icarus runs the platform model.
+GATESIM_VL_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATESIM_CELLS)) dv/gatesim/zvj_gate_flop.v
 GATESIM_TIME := /usr/bin/time -v -o
 
 # One top-level test with L1As and records, compared with the model
@@ -38,11 +43,12 @@ $(GATESIM_NETLIST): $(SIM_RTL_DEPS) $(wildcard rtl/*.f) syn/config.mk syn/zvj.sd
 	@mkdir -p $(GATESIM)
 	$(GATESIM_TIME) $(GATESIM)/synth.time bash dv/gatesim/synth.sh $(abspath $@)
 
-$(GATESIM)/zvj_sim_gate: $(GATESIM_NETLIST) $(GATESIM_MACROS) $(SIM_CXX_DEPS)
+$(GATESIM)/zvj_sim_gate: $(GATESIM_NETLIST) $(GATESIM_MACROS) dv/gatesim/zvj_gate_flop.v $(SIM_CXX_DEPS)
 	$(GATESIM_TIME) $(GATESIM)/verilate.time \
 		$(SIM_VERILATOR) $(GATESIM_VFLAGS) --Mdir $(GATESIM)/obj_sim \
 		-CFLAGS "$(SIM_CFLAGS) $(addprefix -D,$(SIM_SMALL_GRID))" \
-		-o $(abspath $@) $(abspath $(GATESIM_NETLIST) $(GATESIM_MACROS) $(GATESIM_CELLS)) \
+		-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+		-o $(abspath $@) $(abspath $(GATESIM_NETLIST) $(GATESIM_MACROS) $(GATESIM_VL_CELLS)) \
 		$(abspath $(SIM_TB_SRCS) $(SIM_MODEL_SRCS))
 
 $(GATESIM)/zvj_gate_reset_tb.vvp: $(GATESIM_NETLIST) $(GATESIM_MACROS) dv/gatesim/zvj_gate_reset_tb.v
