@@ -21,7 +21,7 @@ for step in synth:synthesis verilate:"Verilator build" test:"Verilator test" \
     printf "%-28s %12s\n" "$name" "no figures"
     continue
   fi
-  printf "%-28s %12s %9.2f GB" "$name" "$elapsed" "$(echo "$rss / 1048576" | bc -l)"
+  printf "%-28s %12s %8.2f GiB" "$name" "$elapsed" "$(awk -v kb="$rss" 'BEGIN { print kb / 1048576 }')"
   [ -n "$status" ] && [ "$status" != 0 ] && printf "  exit status %s" "$status"
   printf "\n"
 done
