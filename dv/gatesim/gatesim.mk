@@ -21,16 +21,24 @@ GATESIM_TEST := --scenario readout --events 40 --seed 81 --compare --l1a-rate 1/
 GATESIM_VFLAGS := --cc --exe --build -j 2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --top-module zvj_top
 
-.PHONY: gatesim gatesim-synth gatesim-xtrace
+.PHONY: gatesim gatesim-compare gatesim-reset gatesim-synth gatesim-xtrace
 
-gatesim: $(GATESIM)/zvj_sim_gate $(GATESIM)/zvj_gate_reset_tb.vvp
+# Each run can be made alone, and make -k gatesim runs the second when the
+# first fails.
+gatesim: gatesim-compare gatesim-reset
+	@bash dv/gatesim/report.sh $(GATESIM)
+
+gatesim-compare: $(GATESIM)/zvj_sim_gate
 	@status=0; \
 	$(GATESIM_TIME) $(GATESIM)/test.time $(GATESIM)/zvj_sim_gate $(GATESIM_TEST) \
 		+verilator+rand+reset+2 +verilator+seed+1 >$(GATESIM)/test.log 2>&1 || status=1; \
 	grep -E "records|events passed|failures$$" $(GATESIM)/test.log; \
-	$(GATESIM_TIME) $(GATESIM)/reset.time vvp -n $(GATESIM)/zvj_gate_reset_tb.vvp >$(GATESIM)/reset.log 2>&1 || status=1; \
+	exit $$status
+
+gatesim-reset: $(GATESIM)/zvj_gate_reset_tb.vvp
+	@status=0; \
+	$(GATESIM_TIME) $(GATESIM)/reset.time vvp -n $< >$(GATESIM)/reset.log 2>&1 || status=1; \
 	grep -E "zvj_gate_reset_tb" $(GATESIM)/reset.log || status=1; \
-	bash dv/gatesim/report.sh $(GATESIM); \
 	exit $$status
 
 gatesim-synth: $(GATESIM_NETLIST)
