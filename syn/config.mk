@@ -56,4 +56,9 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
 export PRE_CTS_TCL       = $(ZVJ_ROOT)/syn/reset_timing.tcl
-export POST_FINAL_REPORT_TCL = $(ZVJ_ROOT)/syn/corner_report.tcl
+export POST_FINAL_REPORT_TCL = $(ZVJ_ROOT)/syn/final_report.tcl
+
+# Hold is repaired with 20 ps to spare, because detailed routing moves it by a
+# few picoseconds after the last repair (zvj_link_rx ended at -3.2 ps at BC
+# without the margin).
+export HOLD_SLACK_MARGIN = 20

@@ -32,21 +32,27 @@ def metric(table, key, path):
     return table[key]
 
 
-def corner_slacks(path):
+def final_report(path):
     if not path.is_file():
         raise ReportError(f"missing {path.relative_to(ROOT)}")
-    slacks = {}
+    slacks, nets = {}, None
     for line in path.read_text().splitlines():
-        match = re.fullmatch(r"(\w+) (setup|hold) wns (-?[\d.]+) tns (-?[\d.]+)", line.strip())
-        if not match:
+        slack = re.fullmatch(r"(\w+) (setup|hold) wns (-?[\d.]+) tns (-?[\d.]+)", line.strip())
+        routed = re.fullmatch(r"nets routed (\d+) of (\d+)", line.strip())
+        if slack:
+            corner, check, wns, tns = slack.groups()
+            slacks[corner, check] = (float(wns), float(tns))
+        elif routed:
+            nets = int(routed.group(1)), int(routed.group(2))
+        else:
             raise ReportError(f"cannot parse '{line}' in {path.name}")
-        corner, check, wns, tns = match.groups()
-        slacks[corner, check] = (float(wns), float(tns))
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 raise ReportError(f"no {corner} {check} line in {path.name}")
-    return slacks
+    if nets is None:
+        raise ReportError(f"no routed nets line in {path.name}")
+    return slacks, nets
 
 
 def row(run):
@@ -54,19 +60,16 @@ def row(run):
     reports = ROOT / "build/pnr" / run / "reports/asap7/zvj" / run
     finish = metrics(logs / "6_report.json")
     route = metrics(logs / "5_2_route.json")
-    global_route = metrics(logs / "5_1_grt.json")
-    slacks = corner_slacks(reports / "zvj_corners.rpt")
+    slacks, (nets, signal_nets) = final_report(reports / "zvj_final.rpt")
     cells = metric(finish, "finish__design__instance__count__stdcell", logs / "6_report.json")
     macros = metric(finish, "finish__design__instance__count__macros", logs / "6_report.json")
     area = metric(finish, "finish__design__instance__area", logs / "6_report.json")
     util = metric(finish, "finish__design__instance__utilization", logs / "6_report.json")
-    nets = metric(route, "detailedroute__route__net", logs / "5_2_route.json")
     drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
-    planned = metric(global_route, "globalroute__route__net", logs / "5_1_grt.json")
     cells_text = f"{cells}" + (f" + {macros} macros" if macros else "")
     timing = [f"{slacks[c, k][i]:.1f}" for c in CORNERS for k in ("setup", "hold") for i in (0, 1)]
-    passed = drc == 0 and nets == planned and all(slacks[c, k][0] >= 0 for c in CORNERS for k in ("setup", "hold"))
-    return [cells_text, f"{area:.0f}", f"{100 * util:.0f} %", f"{nets} of {planned}", str(drc), *timing,
+    passed = drc == 0 and nets == signal_nets and all(slacks[c, k][0] >= 0 for c in CORNERS for k in ("setup", "hold"))
+    return [cells_text, f"{area:.0f}", f"{100 * util:.0f} %", f"{nets} of {signal_nets}", str(drc), *timing,
             "pass" if passed else "FAIL"]
 
 

@@ -1,0 +1,29 @@
+# SLACK PER CORNER AND ROUTED NETS
+# The flow's metrics keep only the worst corner and count nets, not routed
+# nets, so both are written here for syn/pnr_report.py.
+set final_report [open $::env(REPORTS_DIR)/zvj_final.rpt w]
+foreach corner [sta::scenes] {
+  set scene [sta::find_scene $corner]
+  foreach {check min_max} {setup max hold min} {
+    puts $final_report [format "%s %s wns %s tns %s" $corner $check \
+      [sta::format_time [sta::worst_slack_scene $scene $min_max] 1] \
+      [sta::format_time [sta::total_negative_slack_scene_cmd $scene $min_max] 1]]
+  }
+}
+
+set signal_nets 0
+set routed_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] ne "NULL"} {
+    incr routed_nets
+  }
+}
+puts $final_report "nets routed $routed_nets of $signal_nets"
+close $final_report
