@@ -1,3 +1,6 @@
 # The reset tree exists once the design is placed, so from the clock tree on
 # the reset is timed like every other input.
-unset_path_exceptions -from [get_ports i_rst_n]
+set reset [get_ports -quiet i_rst_n]
+if {[llength $reset]} {
+  unset_path_exceptions -from $reset
+}

@@ -26,4 +26,8 @@ set_input_transition 20 $inputs
 # The synchronous reset fans out to every control flop and stays unbuffered
 # until placement, where its tree is built, so its delay before then means
 # nothing. syn/reset_timing.tcl removes this path before clock tree synthesis.
-set_false_path -from [get_ports i_rst_n]
+# A submodule run may have no reset port.
+set reset [get_ports -quiet i_rst_n]
+if {[llength $reset]} {
+  set_false_path -from $reset
+}

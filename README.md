@@ -289,9 +289,15 @@ see the known issues.
 - The layout is not complete. Of the runs in `syn/pnr_runs.txt`, `frame_tx`
   and `cordic` pass. `link_rx` (revision 3812283, before the shared FIFO)
   routed every net with no DRC violation and met setup at both corners, but
-  missed hold at BC by 3.2 ps (32.8 ps total) after detailed routing. Hold
-  is now repaired with 20 ps to spare, and the run is to be made again. The
-  other runs have not been made.
+  missed hold at BC by 3.2 ps (32.8 ps total) after detailed routing. Made
+  again with hold repaired to 20 ps of margin (revision f1216fb), it stopped
+  in clock tree synthesis at the flow's limit of hold buffers (RSZ-0060),
+  because hundreds of input ports need delay to their first flops. The next
+  step is an input delay taken from a flop's clock pin, so that inputs see
+  the same clock insertion delay as the flops that capture them. `jet_strip`
+  stopped in clock tree synthesis because the SDC and the reset hook assumed
+  a reset port, which that submodule lacks (fixed afterwards). The other
+  runs have not been made.
 - No layout run covers the logic of zvj_jet, zvj_eg_tau and zvj_sums outside
   their laid-out submodules (about 5,600, 26,800 and 14,100 cells at
   16 x 24), and zvj_sort (209,264 cells at 16 x 24, its jet top-k alone
