@@ -33,7 +33,7 @@ GATESIM_SPLIT := $(GATESIM)/split
 # Each run can be made alone, and make -k gatesim runs the second when the
 # first fails.
 gatesim: gatesim-compare gatesim-reset
-	@bash dv/gatesim/report.sh $(GATESIM)
+	@bash dv/gatesim/report.sh $(GATESIM) "$(GATESIM_RESET_CYCLES)"
 
 # The run must also have compared at least GATESIM_MIN_EVENTS events with
 # jets, clusters and sums, and sent at least one record.
@@ -55,10 +55,17 @@ gatesim-compare: $(GATESIM)/zvj_sim_gate
 		}' $(GATESIM)/test.log || status=1; \
 	exit $$status
 
+# Reset lengths of the reset check, in cycles. One cycle is the shortest
+# reset the synchronous reset allows.
+GATESIM_RESET_CYCLES := 8 1
+
 gatesim-reset: $(GATESIM)/zvj_gate_reset_tb.vvp
 	@status=0; \
-	$(GATESIM_TIME) $(GATESIM)/reset.time vvp -n $< >$(GATESIM)/reset.log 2>&1 || status=1; \
-	grep -E "zvj_gate_reset_tb" $(GATESIM)/reset.log || status=1; \
+	for cycles in $(GATESIM_RESET_CYCLES); do \
+		$(GATESIM_TIME) $(GATESIM)/reset_$$cycles.time vvp -n $< +reset_cycles=$$cycles \
+			>$(GATESIM)/reset_$$cycles.log 2>&1 || status=1; \
+		grep -E "zvj_gate_reset_tb" $(GATESIM)/reset_$$cycles.log || status=1; \
+	done; \
 	exit $$status
 
 gatesim-synth: $(GATESIM_NETLIST)

@@ -2,12 +2,16 @@
 set -uo pipefail
 
 dir=${1:-build/gatesim}
+reset_cycles=${2:-8}
 
 # STEP TIMES
 # A step that has not run in this build is listed as such, never left out.
 printf "%-28s %12s %12s\n" step elapsed "peak memory"
-for step in synth:synthesis verilate:"Verilator build" test:"Verilator test" \
-  iverilog:"Icarus compile" reset:"Icarus reset run"; do
+steps=(synth:synthesis verilate:"Verilator build" test:"Verilator test" iverilog:"Icarus compile")
+for cycles in $reset_cycles; do
+  steps+=("reset_$cycles:Icarus reset, $cycles cycles")
+done
+for step in "${steps[@]}"; do
   file=$dir/${step%%:*}.time
   name=${step#*:}
   if [ ! -f "$file" ]; then

@@ -5,9 +5,6 @@
 `ifndef ZVJ_N_PHI
 `define ZVJ_N_PHI 24
 `endif
-`ifndef ZVJ_RESET_CYCLES
-`define ZVJ_RESET_CYCLES 8
-`endif
 `ifndef ZVJ_SAMPLE_CYCLES
 `define ZVJ_SAMPLE_CYCLES 400
 `endif
@@ -15,7 +12,6 @@
 module zvj_gate_reset_tb;
 
   localparam N_PHI = `ZVJ_N_PHI;
-  localparam RESET_CYCLES = `ZVJ_RESET_CYCLES;
   localparam SAMPLE_CYCLES = `ZVJ_SAMPLE_CYCLES;
   localparam N_CONTROL = 8;
   localparam HALF_PERIOD = 1.136;
@@ -117,6 +113,7 @@ module zvj_gate_reset_tb;
   integer first_bad[0:N_CONTROL-1];
   integer failures;
   integer index;
+  integer reset_cycles;
   reg     apb_done;
 
   task idle_inputs;
@@ -156,6 +153,7 @@ module zvj_gate_reset_tb;
   endtask
 
   initial begin
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 8;
     failures = 0;
     apb_done = 1'b0;
     for (index = 0; index < N_CONTROL; index = index + 1) begin
@@ -166,7 +164,7 @@ module zvj_gate_reset_tb;
     // RESET
     rst_n = 1'b0;
     idle_inputs;
-    for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) @(negedge clk);
+    for (cycle = 0; cycle < reset_cycles; cycle = cycle + 1) @(negedge clk);
 
     // SAMPLE
     // Each cycle is sampled at its falling edge, after the inputs of the
@@ -203,11 +201,11 @@ module zvj_gate_reset_tb;
     end
     if (failures == 0) begin
       $display("zvj_gate_reset_tb: PASS, %0d control outputs known in all %0d cycles after %0d reset cycles",
-               N_CONTROL, SAMPLE_CYCLES, RESET_CYCLES);
+               N_CONTROL, SAMPLE_CYCLES, reset_cycles);
       $finish;
     end
     $display("zvj_gate_reset_tb: FAIL, %0d of %0d control outputs unknown in %0d cycles after %0d reset cycles",
-             failures, N_CONTROL, SAMPLE_CYCLES, RESET_CYCLES);
+             failures, N_CONTROL, SAMPLE_CYCLES, reset_cycles);
     $fatal(1);
   end
 
