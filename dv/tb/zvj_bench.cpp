@@ -736,6 +736,11 @@ void Bench::follow_busy(bool rst_n) {
   }
   if (rst_n) ++live_cycles_;
 
+  const bool port = rst_n && dut_->o_busy;
+  busy_rises_ += port && !busy_port_;
+  busy_port_cycles_ += port;
+  busy_port_ = port;
+
   const uint32_t free = kDerandomizerEntries - static_cast<uint32_t>(records_.size());
   const bool busy_next = rst_n && free <= regs_.busy_threshold();
   if (busy_next != busy_expected_ || busy_now != busy_previous_) busy_changed_ = cycle_;
@@ -978,6 +983,8 @@ int Bench::finish() {
                 static_cast<unsigned long long>(outcomes_[kMatched] - records_.size()),
                 live_cycles_ ? 100.0 * static_cast<double>(busy_cycles_) / static_cast<double>(live_cycles_) : 0.0,
                 static_cast<unsigned long long>(live_cycles_), peak_records_, kDerandomizerEntries);
+    std::printf("zvj_sim: readout: o_busy rose %llu times and was high in %llu cycles at the port\n",
+                static_cast<unsigned long long>(busy_rises_), static_cast<unsigned long long>(busy_port_cycles_));
   }
   report_crossings(l1as);
 

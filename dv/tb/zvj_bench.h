@@ -190,6 +190,9 @@ class Bench {
   bool busy_previous_ = false;
   uint64_t busy_changed_ = 0;
   uint64_t busy_cycles_ = 0;
+  bool busy_port_ = false;   // o_busy of the cycle before
+  uint64_t busy_rises_ = 0;  // seen at the port
+  uint64_t busy_port_cycles_ = 0;
   uint64_t live_cycles_ = 0;
   size_t peak_records_ = 0;
 
