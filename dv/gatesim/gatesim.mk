@@ -13,9 +13,14 @@ GATESIM_MACROS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
 GATESIM_VL_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATESIM_CELLS)) dv/gatesim/zvj_gate_flop.v
 GATESIM_TIME := /usr/bin/time -v -o
 
-# One top-level test with L1As and records, compared with the model
+# One top-level test with L1As and records, compared with the model. Gains,
+# tower masks and isolation tables come from files, and a slow DAQ with
+# BUSY_THRESHOLD at 4 raises o_busy.
 GATESIM_TEST := --scenario readout --events 40 --seed 81 --compare --l1a-rate 1/1 \
-	--l1a-latency 150 --daq-stall 0.3 --require matched
+	--l1a-latency 150 --busy-reaction 4 --daq-stall 0.5 --reg BUSY_THRESHOLD=4 \
+	--reg GAIN=dv/tests/cases/gain.hex --reg TOWER_MASK=dv/tests/cases/tower_mask.hex \
+	--reg EG_ISO_LUT=luts/iso.hex --reg TAU_ISO_LUT=luts/tau_iso.hex \
+	--require matched --require busy --require isolation_split
 
 # BLOCKS
 # Verilator holds about 5 GB once it has read the whole 78 MB netlist, and
@@ -36,22 +41,37 @@ gatesim: gatesim-compare gatesim-reset
 	@bash dv/gatesim/report.sh $(GATESIM) "$(GATESIM_RESET_CYCLES)"
 
 # The run must also have compared at least GATESIM_MIN_EVENTS events with
-# jets, clusters and sums, and sent at least one record.
+# jets, clusters and sums, sent at least one record, seen o_busy rise at the
+# port and seen isolated and non-isolated clusters of both kinds.
 GATESIM_MIN_EVENTS := 20
 
 gatesim-compare: $(GATESIM)/zvj_sim_gate
 	@status=0; \
 	$(GATESIM_TIME) $(GATESIM)/test.time $(GATESIM)/zvj_sim_gate $(GATESIM_TEST) \
 		+verilator+rand+reset+2 +verilator+seed+1 >$(GATESIM)/test.log 2>&1 || status=1; \
-	grep -E "with jets|records|events passed|failures$$" $(GATESIM)/test.log; \
+	grep -E "with jets|records|o_busy rose|isolation (e/gamma|tau):|events passed|failures$$" $(GATESIM)/test.log; \
 	awk -v least=$(GATESIM_MIN_EVENTS) ' \
 		/^zvj_sim: expected [0-9]+ events with jets/ { objects = $$3 } \
 		/^zvj_sim: readout: [0-9]+ records/ { records = $$3 } \
+		/^zvj_sim: readout: o_busy rose [0-9]+ times/ { rises = $$5 } \
+		/^zvj_sim: isolation (e\/gamma|tau): [0-9]+ isolated, [0-9]+ not isolated,/ { \
+			kind = $$3; sub(/:$$/, "", kind); isolated[kind] = $$4; not_isolated[kind] = $$6 } \
 		/^zvj_sim: [0-9]+ events passed, 0 failed$$/ { passed = $$2 } \
 		END { \
-			if (objects == "" || records == "" || passed == "") { print "gatesim-compare: summary lines missing"; exit 1 } \
+			if (objects == "" || records == "" || passed == "" || rises == "" || \
+			    !("e/gamma" in isolated) || !("tau" in isolated)) { \
+				print "gatesim-compare: summary lines missing"; exit 1 } \
+			bad = 0; \
 			if (objects < least || passed < least || records < 1) { \
-				printf "gatesim-compare: %d events with objects, %d passed, %d records\n", objects, passed, records; exit 1 } \
+				printf "gatesim-compare: %d events with objects, %d passed, %d records\n", objects, passed, records; \
+				bad = 1 } \
+			if (rises < 1) { print "gatesim-compare: o_busy never rose"; bad = 1 } \
+			for (kind in isolated) \
+				if (isolated[kind] < 1 || not_isolated[kind] < 1) { \
+					printf "gatesim-compare: %s clusters: %d isolated, %d not isolated\n", \
+						kind, isolated[kind], not_isolated[kind]; \
+					bad = 1 } \
+			exit bad \
 		}' $(GATESIM)/test.log || status=1; \
 	exit $$status
 
