@@ -16,11 +16,9 @@ GATESIM_TIME := /usr/bin/time -v -o
 # One top-level test with L1As and records, compared with the model. Gains,
 # tower masks and isolation tables come from files, and a slow DAQ with
 # BUSY_THRESHOLD at 4 raises o_busy.
-GATESIM_TEST := --scenario readout --events 40 --seed 81 --compare --l1a-rate 1/1 \
-	--l1a-latency 150 --busy-reaction 4 --daq-stall 0.5 --reg BUSY_THRESHOLD=4 \
-	--reg GAIN=dv/tests/cases/gain.hex --reg TOWER_MASK=dv/tests/cases/tower_mask.hex \
-	--reg EG_ISO_LUT=luts/iso.hex --reg TAU_ISO_LUT=luts/tau_iso.hex \
-	--require matched --require busy --require isolation_split
+# The arguments are those of the RTL test gatesim_stimulus_small, so that CI
+# notices when the stimulus stops meeting the checks below.
+GATESIM_TEST := $(shell sed -n 's/^gatesim_stimulus_small zvj_sim_small //p' dv/tests/tests.txt)
 
 # BLOCKS
 # Verilator holds about 5 GB once it has read the whole 78 MB netlist, and
@@ -46,6 +44,7 @@ gatesim: gatesim-compare gatesim-reset
 GATESIM_MIN_EVENTS := 20
 
 gatesim-compare: $(GATESIM)/zvj_sim_gate
+	@test -n "$(strip $(GATESIM_TEST))" || { echo "gatesim-compare: no gatesim_stimulus_small line in dv/tests/tests.txt"; exit 1; }
 	@status=0; \
 	$(GATESIM_TIME) $(GATESIM)/test.time $(GATESIM)/zvj_sim_gate $(GATESIM_TEST) \
 		+verilator+rand+reset+2 +verilator+seed+1 >$(GATESIM)/test.log 2>&1 || status=1; \
