@@ -847,13 +847,16 @@ void Bench::tally_isolation(const Expected& entry) {
 
 // A run that asks for isolation must see both outcomes of every kind and
 // clusters on both sides of a table entry, also above the ET of the last bin.
-// A split asks for both outcomes only.
+// A split asks for both outcomes only, a share for each outcome in at least
+// kIsolationShare percent of the clusters of every kind.
 void Bench::report_isolation() {
+  static constexpr uint64_t kIsolationShare = 30;
   const bool required = std::find(required_.begin(), required_.end(), "isolation") != required_.end();
   const bool split = std::find(required_.begin(), required_.end(), "isolation_split") != required_.end();
+  const bool share = std::find(required_.begin(), required_.end(), "isolation_share") != required_.end();
   for (int kind = 0; kind < 2; ++kind) {
     const IsolationCount& count = isolation_[kind];
-    const bool both = required || split || split_required_[kind];
+    const bool both = required || split || share || split_required_[kind];
     if (!both && count.isolated + count.not_isolated == 0) continue;
     std::printf(
         "zvj_sim: isolation %s: %llu isolated, %llu not isolated, %llu at the table entry, %llu one above it, "
@@ -864,6 +867,15 @@ void Bench::report_isolation() {
     if (!both) continue;
     if (count.isolated == 0) fail_interface(std::string("no isolated ") + count.name + " cluster");
     if (count.not_isolated == 0) fail_interface(std::string("no non-isolated ") + count.name + " cluster");
+    if (share) {
+      const uint64_t total = count.isolated + count.not_isolated;
+      std::printf("zvj_sim: isolation %s: %.1f %% isolated, at least %llu %% of each outcome required\n", count.name,
+                  total ? 100.0 * static_cast<double>(count.isolated) / static_cast<double>(total) : 0.0,
+                  static_cast<unsigned long long>(kIsolationShare));
+      if (100 * count.isolated < kIsolationShare * total || 100 * count.not_isolated < kIsolationShare * total)
+        fail_interface(std::string("isolated ") + count.name + " clusters outside " +
+                       std::to_string(kIsolationShare) + " to " + std::to_string(100 - kIsolationShare) + " %");
+    }
     if (!required) continue;
     if (count.at_limit == 0) fail_interface(std::string("no ") + count.name + " cluster at its table entry");
     if (count.above_limit == 0) fail_interface(std::string("no ") + count.name + " cluster one above its table entry");
@@ -1005,7 +1017,7 @@ int Bench::finish() {
   report_isolation();
   report_counter_reads();
   for (const std::string& name : required_) {
-    if (name == "isolation" || name == "isolation_split" || name == "races") continue;
+    if (name == "isolation" || name == "isolation_split" || name == "isolation_share" || name == "races") continue;
     const auto found = reached.find(name);
     if (found == reached.end())
       fail_interface("unknown outcome '" + name + "' in --require");

@@ -51,7 +51,9 @@ Checks and reports:
                            of the setup and sample cycles, and a clear
                            meeting an increment),
                            isolation_split (isolated and non-isolated
-                           clusters of both kinds) or isolation (that, and
+                           clusters of both kinds), isolation_share (each
+                           outcome in at least 30 % of the clusters of each
+                           kind) or isolation (isolation_split, and
                            clusters at and one above their table entry, also
                            at ET 256 or more)
 Registers, written after reset and before the first event:
