@@ -9,7 +9,7 @@ reset_cycles=${2:-8}
 printf "%-28s %12s %12s\n" step elapsed "peak memory"
 steps=(synth:synthesis verilate:"Verilator build" test:"Verilator test" iverilog:"Icarus compile")
 for cycles in $reset_cycles; do
-  steps+=("reset_$cycles:Icarus reset, $cycles cycles")
+  steps+=("reset_$cycles:Icarus run, reset $cycles")
 done
 for step in "${steps[@]}"; do
   file=$dir/${step%%:*}.time
