@@ -331,9 +331,11 @@ minutes and at most 2.7 GB on two cores each. The other runs of
 revision.
 
 Gate-level runs (`make gatesim`) use the 16 x 24 netlist of zvj_top
-(`make gatesim-synth`). On revision 96e0716 it had 535,597 cells, 4 of them
-RAM macros, and on revision 6d00462 533,277, each taking 46 minutes and
-2.5 GB to synthesize.
+(`make gatesim-synth`). The netlist was synthesized on revision 6d00462
+(533,277 cells, 4 of them RAM macros, 46 minutes and 2.5 GB). The RTL, the
+flow configuration, the SDC and the synthesis script have not changed since,
+so it is the netlist of the current RTL. The runs below were made on
+revision af63cd0.
 
 - `make gatesim-compare` runs the harness on the netlist with the platform's
   combinational cell models, the RAM macro models and the plain flop of
@@ -341,19 +343,28 @@ RAM macros, and on revision 6d00462 533,277, each taking 46 minutes and
   5 GB before it starts code generation and did not finish in 30 minutes,
   so `dv/gatesim/split_netlist.py` writes one file per module and every
   module of 20,000 cells or more is built alone as a Verilator library, two
-  at a time (17 minutes). On revision 96e0716 the `readout` scenario with
-  40 events compared every event and DAQ record with the model: 35 events
-  with jets, both cluster kinds and nonzero sums, 397 L1As, 40 records. The
-  target fails below 20 such events or without a record.
+  at a time (21 minutes and 2.1 GB under load, of which 7.5 minutes for the
+  top and the harness). The test is the RTL test `gatesim_stimulus_small`
+  of `dv/tests/tests.txt`: the `readout` scenario with 40 events and an L1A
+  in every crossing, with the gains and tower masks of `dv/tests/cases/`,
+  the isolation tables of `luts/`, BUSY_THRESHOLD at 4 and a DAQ that stalls
+  in half of the cycles. On the netlist every event and record matched the
+  model: 40 events with jets, both cluster kinds and nonzero sums, 380 L1As
+  (17 withheld while o_busy was high), 33 records, o_busy rising 6 times and
+  high in 377 cycles, 125 isolated and 195 non-isolated e/gamma clusters and
+  82 and 238 tau clusters (16 seconds). The target fails below 20 such
+  events, without a record, when o_busy never rises at the port, or when a
+  cluster kind lacks isolated or non-isolated clusters. The earlier stimulus
+  (`--daq-stall 0.3`, reset tables) also passed on this netlist.
 - `make gatesim-reset` starts the netlist from X in Icarus with the
-  platform's cell models and no initial value anywhere, and after 8 reset
-  cycles checks o_gt_valid, o_gt_first, o_gt_last, o_daq_tvalid,
-  o_daq_tlast, o_busy, o_pready and o_pslverr in each of the next 400
-  cycles. On revision 96e0716 o_pslverr was X until the first register read
-  completed, because its flop had no reset. On revision 6d00462, with that
-  flop reset, all eight outputs are known in all 400 cycles (Icarus compile
-  1.5 minutes and 6.0 GB, run 2.3 minutes). The single-cycle reset variant
-  was not run on either revision.
+  platform's cell models and no initial value anywhere, holds reset for 8
+  cycles in one run and for 1 cycle in another, and then checks o_gt_valid,
+  o_gt_first, o_gt_last, o_daq_tvalid, o_daq_tlast, o_busy, o_pready and
+  o_pslverr in each of the next 400 cycles. Both runs pass with all eight
+  outputs known in all 400 cycles (Icarus compile 1.7 minutes and 5.7 GB,
+  each run about 3 minutes and 2.0 GB). An earlier netlist (revision
+  96e0716) failed on o_pslverr until the first register read completed,
+  because the read error flop had no reset.
 
 ## Known issues
 
@@ -374,9 +385,6 @@ RAM macros, and on revision 6d00462 533,277, each taking 46 minutes and
   info, thresholds, the tag line beside the CORDIC) sit in no layout run.
   Paths through a cut instance are timed only in pieces against the port
   budget.
-- The gate-level compare run has not been made on the netlist of revision
-  6d00462, only on that of 96e0716. It never raises o_busy, and every
-  cluster in it is isolated.
 - The pipelined register read took zvj_regs from 84,093 to 63,752 cells at
   64 x 72 (`bash syn/synth.sh zvj_regs`, revisions 3812283 and 315b23a), and
   it has 64,665 in the whole-chip run. What remains is mostly the table
