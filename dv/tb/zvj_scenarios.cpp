@@ -555,14 +555,59 @@ class Scenario {
 
   // COUNTER READS AGAINST UPDATES
 
+  // An update made at the end of cycle u is met by a read set up in cycle u
+  // (at the end of the setup cycle), u - 1 (of the sample cycle) or u - 2 and
+  // u - 3 (in the wait states).
+  struct RaceTarget {
+    uint64_t update;
+    uint32_t address;
+    int key;  // family, or kLostValidKey
+  };
+  static constexpr int kLostValidKey = kCountFamilies;
+  static constexpr int kRaceKeys = kCountFamilies + 1;
+  static constexpr int kRaceClasses = 3;
+  static constexpr uint64_t kApbReadCycles = 4;
+  static constexpr uint64_t kApbWriteCycles = 2;
+
+  struct RaceSent {
+    uint64_t last_beat;
+    uint32_t bx;
+    bool asked;  // by an L1A of the scenario
+  };
+
+  // The class planned least often for the key that the APB can still reach,
+  // ties broken at random. Lost valid is counted only at the end of the
+  // setup and sample cycles.
+  std::optional<uint64_t> race_setup(uint64_t update, uint64_t free, int key) {
+    std::array<uint64_t, kRaceClasses>& planned = race_planned_[key];
+    const int classes = key == kLostValidKey ? 2 : kRaceClasses;
+    int best = -1;
+    uint32_t ties = 0;
+    for (int race = 0; race < classes; ++race) {
+      if (update < free + static_cast<uint64_t>(race)) continue;
+      if (best < 0 || planned[race] < planned[best]) {
+        best = race;
+        ties = 1;
+      } else if (planned[race] == planned[best] && uniform(rng_, ++ties) == 0) {
+        best = race;
+      }
+    }
+    if (best < 0) return std::nullopt;
+    ++planned[best];
+    uint64_t back = static_cast<uint64_t>(best);
+    if (best == 2 && update >= free + 3 && uniform(rng_, 2)) back = 3;
+    return update - back;
+  }
+
   // Counters read back to back while they count. Frames come on the node's
   // crossings with header faults or lost valid on two lanes and trailer
   // faults on two others, the upstream sends L1As, and CNT_CLEAR is written
-  // now and then. Reads are aimed at the updates: three in four reads of an
-  // L1A counter sample one to four cycles after the L1A phase, and half the
-  // reads of the frame counters sample in one of the four cycles up to the
-  // first that sees a frame, header, lost-valid or trailer increment. The
-  // rest take any phase.
+  // now and then. Reads are aimed at updates whose cycle the stimulus knows,
+  // each at the race class planned least often for its counter: the frame,
+  // header, lost-valid and trailer increments, and L1As that the scenario
+  // sends itself in the upstream's L1A cycle. Other reads of the L1A counters
+  // are aimed at the update of whatever L1A the upstream sends, and the rest
+  // take the gaps.
   void counter_race() {
     std::vector<int> lanes;
     while (lanes.size() < 4) {
@@ -570,14 +615,17 @@ class Scenario {
       if (std::find(lanes.begin(), lanes.end(), lane) == lanes.end()) lanes.push_back(lane);
     }
 
-    // First cycles that see the increments of each frame
-    std::vector<uint64_t> opened, trailers;
-    std::array<std::vector<uint64_t>, 2> header_faults;
+    // FRAMES AND THEIR UPDATES
+    std::vector<RaceSent> sent;
+    std::vector<RaceTarget> targets;
+    const auto last_cycle = [](uint64_t cause, int delay) { return cause + static_cast<uint64_t>(delay) - 1; };
     for (int event = 0; event < options_.events; ++event) {
       FramePlan frame = plan(random_event());
+      std::array<bool, 2> header_fault{}, trailer_fault{};
       std::array<int, 2> lost_slot{};
       for (int k = 0; k < 2; ++k) {
         if (uniform(rng_, 2 + k)) continue;
+        header_fault[k] = true;
         LaneFault& fault = frame.faults[lanes[k]];
         switch (uniform(rng_, 4)) {
           case 0:
@@ -598,6 +646,7 @@ class Scenario {
       }
       for (int k = 0; k < 2; ++k) {
         if (uniform(rng_, 2 + k)) continue;
+        trailer_fault[k] = true;
         LaneFault& fault = frame.faults[lanes[2 + k]];
         switch (uniform(rng_, 3)) {
           case 0:
@@ -613,56 +662,157 @@ class Scenario {
         }
       }
       const uint64_t start = send_on_crossing(frame, cursor_ + crossing_gap());
-      opened.push_back(start + count_delay(CountFamily::kEventCount));
-      trailers.push_back(start + kTrailerSlot + count_delay(CountFamily::kTrailerErrors));
+      sent.push_back({start + kTrailerSlot + kSpecLatency, bx_, false});
+
+      const int family_event = static_cast<int>(CountFamily::kEventCount);
+      targets.push_back({last_cycle(start, count_delay(CountFamily::kEventCount)), reg::kEventCount, family_event});
+      for (int k = 0; k < 2; ++k) {
+        const uint32_t lane = static_cast<uint32_t>(lanes[k]);
+        if (lost_slot[k])
+          targets.push_back({last_cycle(start + static_cast<uint64_t>(lost_slot[k]), kLostValidDelay),
+                             reg::kHdrErrCount + 4 * lane, kLostValidKey});
+        else if (header_fault[k])
+          targets.push_back({last_cycle(start, count_delay(CountFamily::kHeaderErrors)), reg::kHdrErrCount + 4 * lane,
+                             static_cast<int>(CountFamily::kHeaderErrors)});
+      }
       for (int k = 0; k < 2; ++k)
-        header_faults[k].push_back(lost_slot[k] ? start + static_cast<uint64_t>(lost_slot[k] + kLostValidDelay)
-                                                 : start + count_delay(CountFamily::kHeaderErrors));
+        if (trailer_fault[k])
+          targets.push_back({last_cycle(start + kTrailerSlot, count_delay(CountFamily::kTrailerErrors)),
+                             reg::kTrlErrCount + 4 * static_cast<uint32_t>(lanes[2 + k]),
+                             static_cast<int>(CountFamily::kTrailerErrors)});
     }
+    std::stable_sort(targets.begin(), targets.end(),
+                     [](const RaceTarget& a, const RaceTarget& b) { return a.update < b.update; });
 
-    // L1A counters, then RECORDS_SENT and BUSY_CYCLES, then the frame counters
-    // L1A counters weighted towards the rarer outcomes
-    std::vector<uint32_t> l1a_counters, others = {reg::kL1aLast - 4, reg::kL1aLast};
-    const uint32_t weights[] = {1, 1, 1, 2, 2, 3};
-    for (uint32_t index = 0; index < 6; ++index)
-      for (uint32_t copy = 0; copy < weights[index]; ++copy) l1a_counters.push_back(reg::kL1aReceived + 4 * index);
-    std::vector<std::pair<uint32_t, const std::vector<uint64_t>*>> frame_counters = {{reg::kEventCount, &opened}};
-    for (int k = 0; k < 2; ++k) {
-      frame_counters.push_back({reg::kHdrErrCount + 4 * static_cast<uint32_t>(lanes[k]), &header_faults[k]});
-      frame_counters.push_back({reg::kTrlErrCount + 4 * static_cast<uint32_t>(lanes[2 + k]), &trailers});
-    }
+    // COUNTERS
+    // L1A counters for the upstream's L1As, and all counters for the gaps,
+    // RECORDS_SENT and BUSY_CYCLES twice
+    std::vector<uint32_t> l1a_counters;
+    for (uint32_t index = 0; index < 6; ++index) l1a_counters.push_back(reg::kL1aReceived + 4 * index);
+    std::vector<uint32_t> any_counter = l1a_counters;
+    for (int copy = 0; copy < 2; ++copy) any_counter.insert(any_counter.end(), {reg::kL1aLast - 4, reg::kL1aLast});
+    any_counter.push_back(reg::kEventCount);
+    for (int k = 0; k < 4; ++k)
+      any_counter.push_back((k < 2 ? reg::kHdrErrCount : reg::kTrlErrCount) + 4 * static_cast<uint32_t>(lanes[k]));
 
-    // Reads run until the upstream has sent its last L1A
+    // READS
+    // Reads run until the upstream has sent its last L1A. The L1A of each
+    // crossing is decided with the bench run up to its cycle.
     const uint64_t end = cursor_ + (static_cast<uint64_t>(options_.l1a_latency) + 4) * kCrossingCycles;
     const uint64_t phase = bench_.l1a_phase();
     uint64_t cycle = bench_.cycle() + 1;
+    uint64_t window = cycle + (phase + kCrossingCycles - cycle % kCrossingCycles) % kCrossingCycles;
+    size_t next = 0;
     while (cycle < end) {
-      if (uniform(rng_, 32) == 0) {
-        bench_.apb_write(cycle, reg::kCtrl, 3);
-        cycle += 2 + uniform(rng_, 4);
+      while (next < targets.size() && targets[next].update < cycle) ++next;
+      const uint64_t l1a_update = last_cycle(window, count_delay(CountFamily::kReceived));
+      const uint64_t frame_update = next < targets.size() ? targets[next].update : UINT64_MAX;
+      const uint64_t update = std::min(l1a_update, frame_update);
+
+      // Gaps, RECORDS_SENT more often while records leave
+      if (cycle + kApbReadCycles + 3 <= update) {
+        const size_t records = bench_.records_waiting();
+        if (uniform(rng_, 32) == 0) {
+          bench_.apb_write(cycle, reg::kCtrl, 3);
+          cycle += kApbWriteCycles;
+        } else if (records && records < kDerandomizerEntries && uniform(rng_, 4)) {
+          bench_.apb_read(cycle, reg::kL1aLast - 4);
+          cycle += kApbReadCycles;
+        } else {
+          bench_.apb_read(cycle, any_counter[uniform(rng_, static_cast<uint32_t>(any_counter.size()))]);
+          cycle += kApbReadCycles;
+        }
         continue;
       }
-      uint32_t address = 0;
-      uint64_t setup = cycle + uniform(rng_, 4);
-      const uint32_t kind = uniform(rng_, 4);
-      if (kind < 2) {
-        address = l1a_counters[uniform(rng_, static_cast<uint32_t>(l1a_counters.size()))];
-        if (uniform(rng_, 4)) {
-          const uint64_t sample = (phase + uniform(rng_, 1, 4)) % kCrossingCycles;
-          setup = cycle + (sample + kCrossingCycles - (cycle + 1) % kCrossingCycles) % kCrossingCycles;
-        }
-      } else if (kind == 2) {
-        address = others[uniform(rng_, static_cast<uint32_t>(others.size()))];
-      } else {
-        const auto& counter = frame_counters[uniform(rng_, static_cast<uint32_t>(frame_counters.size()))];
-        address = counter.first;
-        const std::vector<uint64_t>& anchors = *counter.second;
-        const auto next = std::lower_bound(anchors.begin(), anchors.end(), cycle + 4);
-        if (uniform(rng_, 2) && next != anchors.end()) setup = *next - 4 + uniform(rng_, 4);
+
+      if (frame_update < l1a_update) {
+        const RaceTarget target = targets[next++];
+        const bool often = target.key == static_cast<int>(CountFamily::kEventCount) ||
+                           target.key == static_cast<int>(CountFamily::kTrailerErrors);
+        if (often && uniform(rng_, 2)) continue;
+        const std::optional<uint64_t> setup = race_setup(target.update, cycle, target.key);
+        if (!setup) continue;
+        bench_.apb_read(*setup, target.address);
+        cycle = *setup + kApbReadCycles;
+        continue;
       }
-      bench_.apb_read(setup, address);
-      cycle = setup + 4;
+
+      bench_.run_to(window);
+      cycle = std::max(cycle, window);
+      const uint64_t l1a = window;
+      window += kCrossingCycles;
+      if (l1a_update < cycle) continue;
+
+      // Room for a frame update close behind, now and then
+      if (frame_update <= l1a_update + 3 && uniform(rng_, 2)) continue;
+      const std::optional<std::pair<CountFamily, uint32_t>> ask = race_l1a(sent, l1a);
+      if (ask) {
+        bench_.l1a(l1a, ask->second);
+        const CountFamily family = uniform(rng_, 4) ? ask->first : CountFamily::kReceived;
+        const uint32_t address = reg::kL1aReceived + 4 * static_cast<uint32_t>(family);
+        const uint64_t setup = *race_setup(l1a_update, cycle, static_cast<int>(family));
+        bench_.apb_read(setup, address);
+        cycle = setup + kApbReadCycles;
+      } else if (uniform(rng_, 2)) {
+        const uint64_t reach = std::min<uint64_t>(4, l1a_update - cycle + 1);
+        const uint64_t setup = l1a_update - uniform(rng_, static_cast<uint32_t>(reach));
+        bench_.apb_read(setup, l1a_counters[uniform(rng_, static_cast<uint32_t>(l1a_counters.size()))]);
+        cycle = setup + kApbReadCycles;
+      }
     }
+  }
+
+  // An L1A that the scenario sends in this cycle, with the outcome that the
+  // readout rules give it. The bench has run up to the cycle, and no other
+  // L1A can arrive before the match completes two cycles later, when records
+  // can only have left. So with the derandomizer model full, an L1A for a
+  // recent frame not yet asked for overflows unless a record leaves in
+  // between, and below full it is matched. Asked again later it is a
+  // duplicate. A frame 122 slots back lies in the refused window, so its L1A
+  // is too old while the slot has not expired, which at 64 x 72 needs the
+  // frames since then sent back to back. The upstream asks only for frames a
+  // trigger latency back, older than the recent ones.
+  std::optional<std::pair<CountFamily, uint32_t>> race_l1a(std::vector<RaceSent>& sent, uint64_t cycle) {
+    static constexpr uint64_t kRingAge = 8448;
+    static constexpr size_t kTooOldBack = 122;
+    static constexpr uint32_t kRecentFrames = 64;
+    static constexpr uint32_t kDuplicateBack = 100;
+    static constexpr uint32_t kUnmatchedBack = 200;
+    const size_t written = static_cast<size_t>(
+        std::lower_bound(sent.begin(), sent.end(), cycle,
+                         [](const RaceSent& frame, uint64_t now) { return frame.last_beat < now; }) -
+        sent.begin());
+    const bool full = bench_.records_waiting() >= kDerandomizerEntries;
+    const auto ask = [&](CountFamily family, size_t frame) {
+      sent[frame].asked = true;
+      return std::make_pair(family, sent[frame].bx);
+    };
+
+    if (written > kDuplicateBack) {
+      const size_t recent = written - 1 - uniform(rng_, kRecentFrames);
+      if (full && !sent[recent].asked && uniform(rng_, 2) == 0) return ask(CountFamily::kOverflow, recent);
+      if (!full && !sent[recent].asked && uniform(rng_, 16) == 0) {
+        race_accepted_.insert(std::upper_bound(race_accepted_.begin(), race_accepted_.end(), recent), recent);
+        return ask(CountFamily::kMatched, recent);
+      }
+      const auto first = std::lower_bound(race_accepted_.begin(), race_accepted_.end(), written - kDuplicateBack);
+      const uint32_t count = static_cast<uint32_t>(race_accepted_.end() - first);
+      if (count && uniform(rng_, 16) == 0) return ask(CountFamily::kDuplicate, first[uniform(rng_, count)]);
+    }
+    if (written >= kTooOldBack && uniform(rng_, 12) == 0) {
+      const size_t frame = written - kTooOldBack;
+      if (cycle + kCrossingCycles <= sent[frame].last_beat + kRingAge) return ask(CountFamily::kTooOld, frame);
+    }
+
+    // A crossing of another node, whose BX ID no frame carries
+    const CrossingClock& clock = bench_.clock();
+    const uint64_t now = clock.crossing(cycle);
+    if (now > kUnmatchedBack && uniform(rng_, 16) == 0) {
+      uint64_t other = now - uniform(rng_, 1, kUnmatchedBack);
+      if (clock.own_before(other) == other) --other;
+      return std::make_pair(CountFamily::kUnmatched, bx_id(other));
+    }
+    return std::nullopt;
   }
 
   // HIDDEN SLOTS
@@ -1370,6 +1520,8 @@ class Scenario {
   uint64_t cursor_;
   uint64_t next_crossing_ = 0;  // earliest crossing for the next frame
   uint32_t bx_ = 0;             // of the last frame sent
+  std::array<std::array<uint64_t, kRaceClasses>, kRaceKeys> race_planned_{};  // reads aimed per race class
+  std::vector<size_t> race_accepted_;  // frames matched by L1As of counter_race, in order
   RingOffsets eg_ring_;
   RingOffsets tau_ring_;
 };
