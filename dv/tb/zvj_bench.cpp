@@ -46,6 +46,7 @@ constexpr uint64_t kRingRefused = 8;
 constexpr uint64_t kRingAge = 8448;
 constexpr uint64_t kMatchCycles = 2;
 constexpr size_t kRecentL1as = 16;
+constexpr uint64_t kRaceMinimum = 20;  // reads per race class with races required
 constexpr double kEtStep = 0.125;  // GeV per MET and MHT step
 constexpr double kAccuracyFloor = 0.25;
 constexpr double kAccuracyShare = 0.002;
@@ -888,9 +889,11 @@ void Bench::report_isolation() {
 // races must read every counter, meet updates at the end of the setup
 // cycle, of the sample cycle and in the wait states of every counter, meet a
 // header error from lost valid at the end of the setup and of the sample
-// cycle, and lose an increment to a clear in the same cycle.
+// cycle, each kRaceMinimum times, and lose an increment to a clear in the
+// same cycle.
 void Bench::report_counter_reads() {
   const bool required = std::find(required_.begin(), required_.end(), "races") != required_.end();
+  const auto few = [](uint64_t count) { return count < kRaceMinimum; };
   uint64_t cleared = 0;
   std::string missing;
   for (int index = 0; index < kCountFamilies; ++index) {
@@ -900,9 +903,9 @@ void Bench::report_counter_reads() {
     const bool met = report.at_setup + report.at_sample + report.in_wait + report.mismatches > 0;
     cleared += report.cleared_at_update;
     const bool lost_valid = family == CountFamily::kHeaderErrors;
-    if (required && (!report.at_setup || !report.at_sample || !report.in_wait))
+    if (required && (few(report.at_setup) || few(report.at_sample) || few(report.in_wait)))
       missing += std::string(missing.empty() ? "" : ", ") + name;
-    if (required && lost_valid && (!report.lost_valid_at_setup || !report.lost_valid_at_sample))
+    if (required && lost_valid && (few(report.lost_valid_at_setup) || few(report.lost_valid_at_sample)))
       missing += std::string(missing.empty() ? "" : ", ") + name + " from lost valid";
     if (!required && !met) continue;
     std::printf("zvj_sim: %s: %llu reads, %llu wrong, update seen %d cycles after its cause", name,
@@ -919,7 +922,9 @@ void Bench::report_counter_reads() {
                 static_cast<unsigned long long>(report.cleared_at_update));
   }
   if (!required) return;
-  if (!missing.empty()) fail_interface("counter reads did not race the updates of " + missing);
+  if (!missing.empty())
+    fail_interface("counter reads raced the updates fewer than " + std::to_string(kRaceMinimum) +
+                   " times in a class for " + missing);
   if (!cleared) fail_interface("no counter increment met a clear in its cycle");
 }
 

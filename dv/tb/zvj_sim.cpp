@@ -48,8 +48,8 @@ Checks and reports:
                            (reads of every counter meeting its updates at the
                            end of the setup and sample cycles and in the wait
                            states, a header error from lost valid at the end
-                           of the setup and sample cycles, and a clear
-                           meeting an increment),
+                           of the setup and sample cycles, 20 times each, and
+                           a clear meeting an increment),
                            isolation_split (isolated and non-isolated
                            clusters of both kinds), isolation_share (each
                            outcome in at least 30 % of the clusters of each
