@@ -109,9 +109,12 @@ the end of the setup cycle, at the end of the sample cycle and in the wait
 states of a read, and how many increments met a CNT_CLEAR in their cycle.
 The `counter_race` scenario reads the counters back to back while they
 count, with header faults or lost valid on two lanes and trailer faults on
-two others. With `--require races` it fails unless each of these occurs for
-every counter, and a header error from lost valid meets a read at the end
-of the setup cycle and at the end of the sample cycle.
+two others. It sends L1As of its own whose outcome (matched, unmatched,
+duplicate, too old or overflow) it knows from the frames it sent and the
+harness's derandomizer model, and it aims each read at the race class that
+has been met least often for that counter. With `--require races` it fails
+unless every class of every counter is met at least 20 times, the lost-valid
+header error among them, and an increment meets a CNT_CLEAR.
 
 Every isolation table entry resets to 0xFFFF, which isolates every cluster.
 The random scenario therefore writes its own isolation tables, with
@@ -398,11 +401,11 @@ revision af63cd0.
   it has 64,665 in the whole-chip run. What remains is mostly the table
   flops with their write logic and the saturating counters.
 - No top-level test makes a read meet a STICKY set or a STATUS change.
-- At 64 x 72 too-old and overflow L1As are rare in `counter_race`, so its
-  reads meet their updates only a few times (L1A_TOO_OLD 3, 2 and 2 times at
-  the end of the setup cycle, at the end of the sample cycle and in the wait
-  states, L1A_OVERFLOW 1, 5 and 5). Another seed or stimulus can miss one of
-  them and fail `--require races` with no fault in the design.
+- `counter_race` aims its reads at the L1A and frame-fault updates, whose
+  cycles it knows. RECORDS_SENT and BUSY_CYCLES depend on when the DAQ
+  accepts a word, so their reads fall in the gaps and meet their updates
+  less often than the aimed ones. The scenario's own L1As ignore o_busy, as
+  the upstream does within its busy reaction of 120 crossings.
 - The tables of the `tables_files` tests isolate 1 of 480 clusters of each
   kind. The `tables_mixed` tests isolate about half, but their clusters
   reach few ET bins. None of ET 256 or more lies beside a table entry, and at
