@@ -224,11 +224,12 @@ void Bench::tick() {
   if (rst_n && l1a_bx) accept_l1a(*l1a_bx);
   if (rst_n) decide_l1a();
   while (!l1a_.empty() && l1a_.front().first <= cycle) l1a_.pop_front();
-  follow_busy(rst_n);
+  const bool busy = follow_busy(rst_n);
   std::optional<ApbOp> completed;
   sample_apb(rst_n, completed);
   LinkEvent closed;
-  if (link_.step(cycle, rst_n, traffic_, regs_, closed)) {
+  const bool closing = link_.step(cycle, rst_n, traffic_, regs_, closed);
+  if (closing) {
     Expected entry;
     entry.event = closed;
     entry.out = zvj::run_event(closed.in);
@@ -237,6 +238,11 @@ void Bench::tick() {
     expected_.push_back(std::move(entry));
   }
   if (completed && completed->write) regs_.write(completed->address, completed->data, completed->strb);
+  StatusCycle status;
+  status.reset = !rst_n;
+  status.open = rst_n && (link_.open() || closing);
+  status.busy = busy;
+  for (const std::string& error : regs_.note_cycle(cycle, status)) fail_register("read " + error);
   if (!rst_n) {
     regs_.reset();
     ++epoch_;
@@ -337,6 +343,8 @@ void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
   if (expect.slverr && *expect.slverr != slverr) {
     std::snprintf(text, sizeof text, ": PSLVERR expected %d, seen %d", *expect.slverr, slverr);
     fail_register(where + text);
+  } else if (!apb_op_.write && apb_op_.check && !slverr && regs_.flag_register(apb_op_.address)) {
+    regs_.judge_flags(apb_op_.address, apb_sample_, rdata);
   } else if (!apb_op_.write && apb_op_.check && !slverr && regs_.counter(apb_op_.address)) {
     const std::string error = regs_.judge_count(apb_op_.address, apb_sample_, rdata);
     if (!error.empty()) fail_register(where + error);
@@ -699,7 +707,7 @@ void Bench::decide_l1a() {
     if (records_.size() >= kDerandomizerEntries) {
       ++outcomes_[kOverflow];
       regs_.count_readout(RegModel::kOverflow, l1a.cycle);
-      regs_.set_overflow();
+      regs_.flag(FlagCause::kOverflow, l1a.cycle);
       if (l1a.own) ++own_[kOwnOverflow];
       const bool generated = options_.l1a_rate > 0 || options_.l1a_own_rate > 0 || options_.l1a_repeat > 0;
       if (generated && static_cast<uint32_t>(options_.busy_reaction) <= regs_.busy_threshold() &&
@@ -723,9 +731,9 @@ void Bench::decide_l1a() {
   }
 }
 
-// o_busy follows the free count of the cycle before. STATUS.BUSY is judged
-// only once o_busy has been still for a few cycles.
-void Bench::follow_busy(bool rst_n) {
+// o_busy follows the free count of the cycle before. Returns o_busy of
+// this cycle.
+bool Bench::follow_busy(bool rst_n) {
   if (rst_n) {
     upstream_busy_ = dut_->o_busy ? true : false;
     if (!upstream_busy_) crossings_since_busy_ = 0;
@@ -743,12 +751,8 @@ void Bench::follow_busy(bool rst_n) {
   busy_port_ = port;
 
   const uint32_t free = kDerandomizerEntries - static_cast<uint32_t>(records_.size());
-  const bool busy_next = rst_n && free <= regs_.busy_threshold();
-  if (busy_next != busy_expected_ || busy_now != busy_previous_) busy_changed_ = cycle_;
-  const bool still = cycle_ >= busy_changed_ + 3;
-  regs_.set_busy(still ? std::optional<bool>(busy_now) : std::nullopt);
-  busy_previous_ = busy_now;
-  busy_expected_ = busy_next;
+  busy_expected_ = rst_n && free <= regs_.busy_threshold();
+  return busy_now;
 }
 
 void Bench::monitor_daq(bool rst_n, bool ready) {
@@ -928,6 +932,57 @@ void Bench::report_counter_reads() {
   if (!cleared) fail_interface("no counter increment met a clear in its cycle");
 }
 
+// STICKY and STATUS reads that met a change of their bits. A run that
+// requires bit_races must meet every STICKY cause and both edges of every
+// STATUS bit at the end of the setup cycle, of the sample cycle and in the
+// wait states, and meet every STICKY cause with a W1C write in the cycle
+// before its set, in the same cycle and in the cycle after.
+void Bench::report_flag_reads() {
+  const bool required = std::find(required_.begin(), required_.end(), "bit_races") != required_.end();
+  static const char* const kEdges[kStatusEdges] = {"STATUS.FRAME_OPEN rise", "STATUS.FRAME_OPEN fall",
+                                                   "STATUS.BUSY rise", "STATUS.BUSY fall"};
+  const FlagReads& sticky = regs_.sticky_reads();
+  const FlagReads& status = regs_.status_reads();
+  if (required || sticky.reads || status.reads)
+    std::printf("zvj_sim: STICKY: %llu reads, %llu wrong; STATUS: %llu reads, %llu wrong\n",
+                static_cast<unsigned long long>(sticky.reads), static_cast<unsigned long long>(sticky.mismatches),
+                static_cast<unsigned long long>(status.reads), static_cast<unsigned long long>(status.mismatches));
+
+  std::string missing;
+  const auto note = [&](const char* name, bool met) {
+    if (required && !met) missing += std::string(missing.empty() ? "" : ", ") + name;
+  };
+  for (int index = 0; index < kFlagCauses; ++index) {
+    const FlagCause cause = static_cast<FlagCause>(index);
+    const FlagReport& report = regs_.sticky_reports()[index];
+    const char* name = flag_cause_name(cause);
+    note(name, report.at_setup && report.at_sample && report.in_wait && report.clear_before && report.clear_same &&
+                   report.clear_after);
+    if (!required && !sticky.reads) continue;
+    std::printf("zvj_sim: %s, set seen %d cycles after its cause: at the end of the setup cycle %llu, of the sample "
+                "cycle %llu, in the wait states %llu, W1C one cycle before the set %llu, in its cycle %llu, one "
+                "cycle after %llu\n",
+                name, flag_delay(cause), static_cast<unsigned long long>(report.at_setup),
+                static_cast<unsigned long long>(report.at_sample), static_cast<unsigned long long>(report.in_wait),
+                static_cast<unsigned long long>(report.clear_before),
+                static_cast<unsigned long long>(report.clear_same),
+                static_cast<unsigned long long>(report.clear_after));
+  }
+  for (int edge = 0; edge < kStatusEdges; ++edge) {
+    const FlagReport& report = regs_.status_reports()[edge];
+    note(kEdges[edge], report.at_setup && report.at_sample && report.in_wait);
+    if (!required && !status.reads) continue;
+    std::printf("zvj_sim: %s, seen %d cycles after its cause: at the end of the setup cycle %llu, of the sample "
+                "cycle %llu, in the wait states %llu\n",
+                kEdges[edge], edge < 2 ? kFrameOpenDelay : kBusyDelay,
+                static_cast<unsigned long long>(report.at_setup), static_cast<unsigned long long>(report.at_sample),
+                static_cast<unsigned long long>(report.in_wait));
+  }
+  if (!missing.empty()) fail_interface("STICKY and STATUS reads did not race " + missing);
+  if (regs_.flag_reads_waiting())
+    fail_interface(std::to_string(regs_.flag_reads_waiting()) + " STICKY and STATUS reads were never judged");
+}
+
 // The matches must be exactly the L1As for recorded crossings that none of
 // the readout rules refuses.
 void Bench::report_crossings(uint64_t l1as) {
@@ -1021,8 +1076,11 @@ int Bench::finish() {
       {"wrap", wraps},                  {"hidden", std::min({hidden_l1as_, hidden_first_, hidden_last_})}};
   report_isolation();
   report_counter_reads();
+  report_flag_reads();
   for (const std::string& name : required_) {
-    if (name == "isolation" || name == "isolation_split" || name == "isolation_share" || name == "races") continue;
+    if (name == "isolation" || name == "isolation_split" || name == "isolation_share" || name == "races" ||
+        name == "bit_races")
+      continue;
     const auto found = reached.find(name);
     if (found == reached.end())
       fail_interface("unknown outcome '" + name + "' in --require");

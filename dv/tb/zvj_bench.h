@@ -62,7 +62,7 @@ class Bench {
   bool daq_ready();
   void accept_l1a(uint32_t bx);
   void decide_l1a();
-  void follow_busy(bool rst_n);
+  bool follow_busy(bool rst_n);
   void monitor_daq(bool rst_n, bool ready);
   void frame_done();
   void check_accuracy(const Expected& entry);
@@ -70,6 +70,7 @@ class Bench {
   void tally_isolation(const Expected& entry);
   void report_isolation();
   void report_counter_reads();
+  void report_flag_reads();
   void fail_interface(const std::string& text);
   void fail_register(const std::string& text);
   bool in_reset(uint64_t cycle) const;
@@ -187,8 +188,6 @@ class Bench {
 
   // BUSY
   bool busy_expected_ = false;
-  bool busy_previous_ = false;
-  uint64_t busy_changed_ = 0;
   uint64_t busy_cycles_ = 0;
   bool busy_port_ = false;   // o_busy of the cycle before
   uint64_t busy_rises_ = 0;  // seen at the port

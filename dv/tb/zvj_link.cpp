@@ -163,6 +163,7 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
       }
     }
     event_.in.bx_split = 2 * matching <= enabled;
+    if (event_.in.bx_split) regs.flag(FlagCause::kSplit, cycle);
 
     regs.count_open();
     open_ = true;
@@ -183,6 +184,7 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
         status.state = zvj::LaneState::kLostValid;
         status.lost_column = eta;
         regs.count_lost_valid(lane, cycle);
+        regs.flag(FlagCause::kLostValid, cycle);
       } else {
         crc_[lane] = crc16_word(crc_[lane], word);
       }
@@ -198,11 +200,11 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
     if (!traffic.valid(cycle, lane) || (word >> 16) != kTrailerMarker || (word & 0xFFFF) != crc_[lane]) {
       status.state = zvj::LaneState::kTrailerError;
       regs.count_trailer_error(lane, cycle);
+      regs.flag(FlagCause::kTrailer, cycle);
     }
   }
   event_.trailer_cycle = cycle;
   closed = event_;
-  regs.flag_event(closed);
   open_ = false;
   evnum_ = (evnum_ + 1) & 0xFFFFFF;
   return true;

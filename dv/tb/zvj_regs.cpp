@@ -113,6 +113,41 @@ std::optional<TimedCount::Increment> TimedCount::nearest(uint64_t sample) const 
   return best;
 }
 
+// STICKY AND STATUS TIMING
+
+const char* flag_cause_name(FlagCause cause) {
+  static const char* const kNames[kFlagCauses] = {"STICKY.BX_SPLIT", "STICKY.LINK_ERROR from lost valid",
+                                                  "STICKY.LINK_ERROR from a trailer error",
+                                                  "STICKY.DERAND_OVERFLOW"};
+  return kNames[static_cast<int>(cause)];
+}
+
+void TimedFlags::set(uint64_t from, FlagCause cause) {
+  Change& change = changes_[from];
+  change.set |= kFlagBits[static_cast<int>(cause)];
+  change.causes |= 1u << static_cast<int>(cause);
+}
+
+void TimedFlags::clear(uint64_t from, uint32_t bits) { changes_[from].clear |= bits; }
+
+// A set and a clear seen from the same cycle leave the bit set
+uint32_t TimedFlags::value(uint64_t sample) const {
+  uint32_t bits = base_;
+  for (const auto& change : changes_) {
+    if (change.first > sample) break;
+    bits = (bits & ~change.second.clear) | change.second.set;
+  }
+  return bits;
+}
+
+void TimedFlags::forget(uint64_t before) {
+  while (!changes_.empty() && changes_.begin()->first < before) {
+    const Change& change = changes_.begin()->second;
+    base_ = (base_ & ~change.clear) | change.set;
+    changes_.erase(changes_.begin());
+  }
+}
+
 // REGISTER FILE
 
 RegModel::RegModel() { reset(); }
@@ -120,6 +155,8 @@ RegModel::RegModel() { reset(); }
 void RegModel::reset() {
   ctrl_ = 1;
   sticky_ = 0;
+  flags_.reset();
+  sticky_clears_.clear();
   jet_seed_ = 10;
   eg_seed_ = 4;
   tau_seed_ = 8;
@@ -176,6 +213,134 @@ void RegModel::flag_event(const LinkEvent& event) {
   }
   if (event.in.bx_split || lost || trailer) sticky_ |= 1;
   if (event.in.bx_split) sticky_ |= 2;
+}
+
+void RegModel::flag(FlagCause cause, uint64_t cycle) {
+  if (timed_)
+    flags_.set(cycle + static_cast<uint64_t>(flag_delay(cause)), cause);
+  else
+    sticky_ |= kFlagBits[static_cast<int>(cause)];
+}
+
+// STICKY AND STATUS READS
+
+bool RegModel::status_bit(uint64_t sample, int bit) const {
+  const int delay = bit ? kBusyDelay : kFrameOpenDelay;
+  if (sample < status_first_ + static_cast<uint64_t>(delay)) return false;
+
+  // A reset between the cause and the read clears the bit
+  for (uint64_t cycle = sample - static_cast<uint64_t>(delay); cycle < sample; ++cycle) {
+    if (cycle - status_first_ >= status_.size()) return false;
+    if (status_[cycle - status_first_].reset) return false;
+  }
+  const StatusCycle& cause = status_[sample - static_cast<uint64_t>(delay) - status_first_];
+  return bit ? cause.busy : cause.open;
+}
+
+uint32_t RegModel::status(uint64_t sample) const {
+  return (status_bit(sample, 0) ? 1u : 0u) | (status_bit(sample, 1) ? 2u : 0u);
+}
+
+std::string RegModel::judge_sticky(uint64_t sample, uint32_t seen) {
+  const uint32_t expected = flags_.value(sample);
+  ++sticky_reads_.reads;
+  if (expected != seen) {
+    char text[96];
+    std::snprintf(text, sizeof text, ": expected 0x%08x, seen 0x%08x (sample cycle %llu", expected, seen,
+                  static_cast<unsigned long long>(sample));
+    std::string error = text;
+    for (const auto& change : flags_.changes()) {
+      const int64_t apart = static_cast<int64_t>(change.first) - static_cast<int64_t>(sample);
+      if (apart < -4 || apart > 4) continue;
+      std::snprintf(text, sizeof text, ", set 0x%x clear 0x%x seen from cycle %llu", change.second.set,
+                    change.second.clear, static_cast<unsigned long long>(change.first));
+      error += text;
+    }
+    ++sticky_reads_.mismatches;
+    sticky_clears_.clear();
+    return error + ")";
+  }
+
+  // Sets that raise a bit, by where they fall against this read
+  for (const auto& change : flags_.changes()) {
+    const int64_t apart = static_cast<int64_t>(change.first) - static_cast<int64_t>(sample);
+    if (apart < 0 || apart > 3 || !change.second.set) continue;
+    const uint32_t before = flags_.value(change.first - 1);
+    for (int index = 0; index < kFlagCauses; ++index) {
+      if (!((change.second.causes >> index) & 1) || !(kFlagBits[index] & ~before)) continue;
+      FlagReport& report = sticky_reports_[index];
+      ++(apart == 0 ? report.at_setup : apart == 1 ? report.at_sample : report.in_wait);
+    }
+  }
+
+  // W1C writes that met a set, now read back
+  while (!sticky_clears_.empty() && sticky_clears_.front().first <= sample) {
+    const uint64_t from = sticky_clears_.front().first;
+    const uint32_t bits = sticky_clears_.front().second;
+    sticky_clears_.pop_front();
+    for (const auto& change : flags_.changes()) {
+      const int64_t apart = static_cast<int64_t>(change.first) - static_cast<int64_t>(from);
+      if (apart < -1 || apart > 1) continue;
+      for (int index = 0; index < kFlagCauses; ++index) {
+        if (!((change.second.causes >> index) & 1) || !(kFlagBits[index] & bits)) continue;
+        FlagReport& report = sticky_reports_[index];
+        ++(apart == 0 ? report.clear_same : apart > 0 ? report.clear_before : report.clear_after);
+      }
+    }
+  }
+  return std::string();
+}
+
+std::string RegModel::judge_status(uint64_t sample, uint32_t seen) {
+  const uint32_t expected = status(sample);
+  ++status_reads_.reads;
+  if (expected != seen) {
+    char text[160];
+    std::snprintf(text, sizeof text, ": expected 0x%08x, seen 0x%08x (sample cycle %llu, ", expected, seen,
+                  static_cast<unsigned long long>(sample));
+    std::string error = text;
+    for (int offset = -3; offset <= 3; ++offset)
+      error += std::to_string(status(static_cast<uint64_t>(static_cast<int64_t>(sample) + offset)));
+    ++status_reads_.mismatches;
+    return error + " expected from 3 cycles before to 3 after)";
+  }
+
+  for (int bit = 0; bit < 2; ++bit) {
+    for (uint64_t at = sample; at <= sample + 3; ++at) {
+      const bool now = status_bit(at, bit);
+      if (now == status_bit(at - 1, bit)) continue;
+      FlagReport& report = status_reports_[2 * bit + (now ? 0 : 1)];
+      ++(at == sample ? report.at_setup : at == sample + 1 ? report.at_sample : report.in_wait);
+    }
+  }
+  return std::string();
+}
+
+std::vector<std::string> RegModel::note_cycle(uint64_t cycle, const StatusCycle& status) {
+  if (status_.empty()) status_first_ = cycle;
+  while (status_first_ + status_.size() < cycle) status_.push_back(StatusCycle());
+  status_.push_back(status);
+
+  // Reads are judged three cycles after their sample cycle
+  std::vector<std::string> errors;
+  while (!flag_reads_.empty() && flag_reads_.front().sample + 3 <= cycle) {
+    const FlagRead read = flag_reads_.front();
+    flag_reads_.pop_front();
+    const std::string error =
+        read.address == reg::kSticky ? judge_sticky(read.sample, read.seen) : judge_status(read.sample, read.seen);
+    if (!error.empty()) errors.push_back(register_name(read.address) + error);
+  }
+
+  // Keep what the reads still in flight need
+  constexpr uint64_t kKept = 64;
+  if (cycle > kKept) {
+    flags_.forget(cycle - kKept);
+    while (status_first_ + kKept < cycle) {
+      status_.pop_front();
+      ++status_first_;
+    }
+  }
+  return errors;
 }
 
 // COUNTER READS
@@ -266,8 +431,7 @@ std::optional<uint32_t> RegModel::read_value(uint32_t address, bool& mapped, boo
     case reg::kId:
       return reg::kIdValue;
     case reg::kStatus:
-      if (!status_busy_) return std::nullopt;
-      return *status_busy_ ? 2 : 0;
+      return timed_ ? status(now_) : untimed_busy_ ? 2 : 0;
     default:
       break;
   }
@@ -280,7 +444,7 @@ std::optional<uint32_t> RegModel::read_value(uint32_t address, bool& mapped, boo
     case reg::kCtrl:
       return ctrl_ & 1;
     case reg::kSticky:
-      return sticky_;
+      return sticky();
     case reg::kJetSeed:
       return jet_seed_;
     case reg::kEgSeed:
@@ -341,7 +505,13 @@ void RegModel::write(uint32_t address, uint32_t data, uint32_t strb) {
     return;
   }
   if (address == reg::kSticky) {
-    sticky_ &= ~(data & bytes);
+    const uint32_t bits = data & bytes & 7;
+    if (timed_) {
+      flags_.clear(now_ + 1, bits);
+      sticky_clears_.push_back({now_ + 1, bits});
+    } else {
+      sticky_ &= ~bits;
+    }
     return;
   }
 

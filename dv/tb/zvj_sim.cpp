@@ -49,7 +49,12 @@ Checks and reports:
                            end of the setup and sample cycles and in the wait
                            states, a header error from lost valid at the end
                            of the setup and sample cycles, 20 times each, and
-                           a clear meeting an increment),
+                           a clear meeting an increment), bit_races (STICKY reads
+                           meeting the sets of every cause and STATUS reads
+                           meeting both edges of every bit at the end of the
+                           setup and sample cycles and in the wait states,
+                           and W1C writes completing in the cycle before, in
+                           and after the set of every STICKY cause),
                            isolation_split (isolated and non-isolated
                            clusters of both kinds), isolation_share (each
                            outcome in at least 30 % of the clusters of each

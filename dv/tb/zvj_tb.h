@@ -224,6 +224,71 @@ class TimedCount {
   std::optional<uint64_t> cleared_;    // cycle of the last CNT_CLEAR
 };
 
+// STICKY AND STATUS TIMING
+// A STICKY bit is seen from a fixed delay after the cycle of its cause, and
+// a W1C write completing in cycle w clears from cycle w + 1 unless a set is
+// seen from that cycle too. STATUS shows the frame state (open from slot 0
+// to slot 65) and o_busy of a fixed number of cycles before the sample cycle.
+enum class FlagCause { kSplit, kLostValid, kTrailer, kOverflow };
+constexpr int kFlagCauses = 4;
+const char* flag_cause_name(FlagCause cause);
+
+// Cycles from a cause to the first sample cycle that sees its bits, in cause order
+constexpr std::array<int, kFlagCauses> kFlagDelay = {6, 5, 5, 4};
+constexpr std::array<uint32_t, kFlagCauses> kFlagBits = {3, 1, 1, 4};  // BX_SPLIT sets LINK_ERROR as well
+constexpr int kFrameOpenDelay = 5;  // FRAME_OPEN after a cycle of the frame
+constexpr int kBusyDelay = 2;       // STATUS.BUSY after o_busy
+
+inline int flag_delay(FlagCause cause) { return kFlagDelay[static_cast<int>(cause)]; }
+
+class TimedFlags {
+ public:
+  struct Change {
+    uint32_t set = 0;
+    uint32_t clear = 0;
+    uint32_t causes = 0;  // one bit per FlagCause
+  };
+
+  void reset() {
+    base_ = 0;
+    changes_.clear();
+  }
+  void set(uint64_t from, FlagCause cause);
+  void clear(uint64_t from, uint32_t bits);
+  uint32_t value(uint64_t sample) const;  // seen by a read sampled in that cycle
+  void forget(uint64_t before);           // fold the changes seen before that cycle
+  const std::map<uint64_t, Change>& changes() const { return changes_; }
+
+ private:
+  uint32_t base_ = 0;
+  std::map<uint64_t, Change> changes_;  // by first sample cycle that sees them
+};
+
+// Cycle-by-cycle frame state and o_busy, with the reset cycles
+struct StatusCycle {
+  bool reset = true;
+  bool open = false;
+  bool busy = false;
+};
+
+// Reads of STICKY for one cause, or of one STATUS edge, and where they met
+// a change of the bits. W1C writes count for STICKY when they clear a bit in
+// the cycle before, the cycle of, or the cycle after its set.
+struct FlagReport {
+  uint64_t at_setup = 0;
+  uint64_t at_sample = 0;
+  uint64_t in_wait = 0;
+  uint64_t clear_before = 0;
+  uint64_t clear_same = 0;
+  uint64_t clear_after = 0;
+};
+constexpr int kStatusEdges = 4;  // FRAME_OPEN rise and fall, BUSY rise and fall
+
+struct FlagReads {
+  uint64_t reads = 0;
+  uint64_t mismatches = 0;
+};
+
 // Reads of one counter family and where they met its updates. A read whose
 // sample cycle is s meets an update made at the end of cycle s - 1 (seen), s
 // (not seen) or s + 1 and s + 2, its wait states (not seen).
@@ -260,7 +325,8 @@ class RegModel {
   void count_trailer_error(int lane, uint64_t cause) {
     trl_err_[lane].add(cause, count_delay(CountFamily::kTrailerErrors));
   }
-  void flag_event(const LinkEvent& event);  // STICKY
+  void flag_event(const LinkEvent& event);  // STICKY of a closed event, outside a timed run
+  void flag(FlagCause cause, uint64_t cycle);
 
   bool enable() const { return ctrl_ & 1; }
   bool lane_enabled(int lane) const { return (lane_enable_[lane / 32] >> (lane % 32)) & 1; }
@@ -276,11 +342,24 @@ class RegModel {
 
   uint32_t event_count() const;
   uint32_t busy_threshold() const { return busy_threshold_; }
-  uint32_t sticky() const { return sticky_; }
-  void set_overflow() { sticky_ |= 4; }
+  uint32_t sticky() const { return timed_ ? flags_.value(now_) : sticky_; }
+  void set_overflow() { flag(FlagCause::kOverflow, now_); }
+  void set_busy(bool busy) { untimed_busy_ = busy; }  // STATUS.BUSY outside a timed run
 
-  // STATUS.BUSY as the bench expects it, unknown while o_busy changes
-  void set_busy(std::optional<bool> status) { status_busy_ = status; }
+  // STICKY and STATUS reads are judged once the cycles after their sample
+  // cycle are known. note_cycle takes the frame state and o_busy of a cycle
+  // at its end and returns the reads found wrong.
+  bool flag_register(uint32_t address) const {
+    return timed_ && (address == reg::kSticky || address == reg::kStatus);
+  }
+  void judge_flags(uint32_t address, uint64_t sample, uint32_t seen) { flag_reads_.push_back({address, sample, seen}); }
+  std::vector<std::string> note_cycle(uint64_t cycle, const StatusCycle& status);
+  size_t flag_reads_waiting() const { return flag_reads_.size(); }
+  uint32_t status(uint64_t sample) const;
+  const FlagReads& sticky_reads() const { return sticky_reads_; }
+  const FlagReads& status_reads() const { return status_reads_; }
+  const std::array<FlagReport, kFlagCauses>& sticky_reports() const { return sticky_reports_; }
+  const std::array<FlagReport, kStatusEdges>& status_reports() const { return status_reports_; }
   uint32_t hdr_err(int lane) const;
   uint32_t trl_err(int lane) const;
 
@@ -296,11 +375,27 @@ class RegModel {
   const TimedCount* count_at(uint32_t address) const;
   CountFamily family_at(uint32_t address) const;
   uint32_t counter_value(CountFamily family, const TimedCount& count, std::optional<uint64_t> sample) const;
+  std::string judge_sticky(uint64_t sample, uint32_t seen);
+  std::string judge_status(uint64_t sample, uint32_t seen);
+  bool status_bit(uint64_t sample, int bit) const;
 
   uint64_t now_ = 0;
   bool timed_ = false;
   uint32_t ctrl_ = 0, sticky_ = 0, busy_threshold_ = 0;
-  std::optional<bool> status_busy_ = false;
+  bool untimed_busy_ = false;
+  TimedFlags flags_;
+  struct FlagRead {
+    uint32_t address;
+    uint64_t sample;
+    uint32_t seen;
+  };
+  std::deque<FlagRead> flag_reads_;
+  std::deque<std::pair<uint64_t, uint32_t>> sticky_clears_;  // W1C writes not yet met by a read
+  std::deque<StatusCycle> status_;                           // by cycle, from status_first_
+  uint64_t status_first_ = 0;
+  FlagReads sticky_reads_, status_reads_;
+  std::array<FlagReport, kFlagCauses> sticky_reports_{};
+  std::array<FlagReport, kStatusEdges> status_reports_{};
   uint32_t jet_seed_ = 0, eg_seed_ = 0, tau_seed_ = 0, pu_threshold_ = 0;
   uint32_t met_threshold_ = 0, ht_threshold_ = 0;
   TimedCount event_count_;
