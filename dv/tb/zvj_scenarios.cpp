@@ -815,6 +815,116 @@ class Scenario {
     return std::nullopt;
   }
 
+  // STICKY AND STATUS READS AGAINST CHANGES
+
+  // Frames on the node's crossings, three in four with a BX split, a lane
+  // that loses valid for one tower slot or a trailer error, and an idle
+  // crossing now and then, so FRAME_OPEN falls and rises at both grids. The
+  // upstream sends L1As against a stalling DAQ sink, so the derandomizer
+  // overflows, and with BUSY_THRESHOLD at 11 o_busy is high while any record
+  // waits. APB transfers are aimed at the first cycle that sees a change: a
+  // STICKY read after a W1C of every bit, a W1C write and a read after it,
+  // or a STATUS read. A read samples in that cycle or one to three cycles
+  // before it, now and then one cycle earlier or later, and a W1C completes
+  // in the cycle before the set, in its cycle or in the cycle after.
+  // DERAND_OVERFLOW and a rise of o_busy are aimed at through the L1A phase,
+  // the other changes through the frames. STATUS reads fill the time up to
+  // each aim, so they meet the o_busy falls, which no aim can foresee.
+  void bit_race() {
+    struct Aim {
+      uint64_t at;
+      bool sticky;
+    };
+    std::vector<Aim> aims;
+    std::vector<uint64_t> starts;
+    bench_.apb_write(bench_.cycle(), reg::kBusyThreshold, 11);
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      const uint32_t fault = uniform(rng_, 4);
+      int lost_slot = 0;
+      if (fault == 0) {
+        const uint16_t bit = static_cast<uint16_t>(1u << uniform(rng_, 12));
+        for (int lane = 0; lane < kNPhi / 2; ++lane) frame.faults[lane].bx_flip = bit;
+      } else if (fault == 1) {
+        lost_slot = static_cast<int>(uniform(rng_, 1, kNEta));
+        LaneFault& lost = frame.faults[random_lane()];
+        lost.drop_from = lost_slot;
+        lost.drop_count = 1;
+      } else if (fault == 2) {
+        frame.faults[random_lane()].crc_flip = static_cast<uint16_t>(uniform(rng_, 1, 0xFFFF));
+      }
+      const uint64_t start = send_on_crossing(frame, cursor_ + crossing_gap());
+      starts.push_back(start);
+      const uint64_t lost = start + static_cast<uint64_t>(lost_slot);
+      if (fault == 0) aims.push_back({start + flag_delay(FlagCause::kSplit), true});
+      if (fault == 1) aims.push_back({lost + flag_delay(FlagCause::kLostValid), true});
+      if (fault == 2) aims.push_back({start + kTrailerSlot + flag_delay(FlagCause::kTrailer), true});
+    }
+
+    // FRAME_OPEN edges where frames do not follow each other
+    for (size_t index = 0; index < starts.size(); ++index) {
+      if (index == 0 || starts[index - 1] + kSlots < starts[index])
+        aims.push_back({starts[index] + kFrameOpenDelay, false});
+      if (index + 1 == starts.size() || starts[index] + kSlots < starts[index + 1])
+        aims.push_back({starts[index] + kSlots + kFrameOpenDelay, false});
+    }
+    std::sort(aims.begin(), aims.end(), [](const Aim& a, const Aim& b) { return a.at < b.at; });
+
+    // Transfers run until the upstream has sent its last L1A
+    const uint64_t latency = static_cast<uint64_t>(options_.l1a_latency);
+    const uint64_t end = cursor_ + (latency + 4) * kCrossingCycles;
+    const CrossingClock& clock = bench_.clock();
+    const uint64_t phase = bench_.l1a_phase();
+    constexpr uint64_t kLead = 8;  // cycles from the first free setup cycle to an aim
+    uint64_t cycle = bench_.cycle() + 2;
+    size_t next = 0;
+    while (cycle < end) {
+      while (next < aims.size() && aims[next].at < cycle + kLead) ++next;
+      Aim aim{0, false};
+      const uint32_t kind = uniform(rng_, 5);
+      if (next < aims.size() && kind < 2) {
+        aim = aims[next++];
+      } else {
+        aim.sticky = kind < 4;
+        const uint64_t delay = aim.sticky ? static_cast<uint64_t>(flag_delay(FlagCause::kOverflow)) : 3 + kBusyDelay;
+        const uint64_t offset = (phase + delay) % kCrossingCycles;
+        aim.at = cycle + kLead + (offset + kCrossingCycles - (cycle + kLead) % kCrossingCycles) % kCrossingCycles;
+
+        // Only an L1A for a crossing of the node can overflow
+        for (uint64_t step = 0; aim.sticky && step < kFrameCrossings; ++step) {
+          const uint64_t crossing = clock.crossing(aim.at - delay);
+          if (crossing >= latency && clock.own_before(crossing - latency) == crossing - latency) break;
+          aim.at += kCrossingCycles;
+        }
+      }
+
+      // Sample cycle of the read
+      uint64_t before = uniform(rng_, 4);
+      if (uniform(rng_, 4) == 0) before = uniform(rng_, 2) ? 4 : 0;
+      uint64_t sample = aim.at - before;
+      if (before == 0 && uniform(rng_, 2)) sample = aim.at + 1;
+      const uint32_t form = aim.sticky ? 1 + uniform(rng_, 2) : 0;
+      const uint64_t write = aim.at - 2 + uniform(rng_, 3);  // completes before, in or after the set cycle
+      const uint64_t first = form == 0 ? sample - 1 : form == 1 ? sample - 4 : write - 1;
+
+      // STATUS reads back to back up to the aim, so o_busy falls meet reads too
+      for (; cycle + 4 <= first; cycle += 4) bench_.apb_read(cycle, reg::kStatus);
+
+      if (form == 0) {
+        bench_.apb_read(sample - 1, reg::kStatus);
+        cycle = sample + 3;
+      } else if (form == 1) {
+        bench_.apb_write(sample - 4, reg::kSticky, 7);
+        bench_.apb_read(sample - 1, reg::kSticky);
+        cycle = sample + 3;
+      } else {
+        bench_.apb_write(write - 1, reg::kSticky, 7);
+        bench_.apb_read(write + 1, reg::kSticky);
+        cycle = write + 5;
+      }
+    }
+  }
+
   // HIDDEN SLOTS
 
   // Frames on every crossing of the node, so the oldest slots have not
@@ -1558,6 +1668,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"readout_reset", [&] { scenario.readout_reset(); }},
       {"counter_race", [&] { scenario.counter_race(); }},
       {"hidden_slot", [&] { scenario.hidden_slot(); }},
+      {"bit_race", [&] { scenario.bit_race(); }},
       {"met", [&] { scenario.met(); }},
       {"met_symmetric", [&] { scenario.met_symmetric(); }},
       {"isolation", [&] { scenario.isolation(); }},
