@@ -823,13 +823,15 @@ class Scenario {
   // upstream sends L1As against a stalling DAQ sink, so the derandomizer
   // overflows, and with BUSY_THRESHOLD at 11 o_busy is high while any record
   // waits. APB transfers are aimed at the first cycle that sees a change: a
-  // STICKY read after a W1C of every bit, a W1C write and a read after it,
-  // or a STATUS read. A read samples in that cycle or one to three cycles
-  // before it, now and then one cycle earlier or later, and a W1C completes
-  // in the cycle before the set, in its cycle or in the cycle after.
-  // DERAND_OVERFLOW and a rise of o_busy are aimed at through the L1A phase,
-  // the other changes through the frames. STATUS reads fill the time up to
-  // each aim, so they meet the o_busy falls, which no aim can foresee.
+  // STICKY read after a W1C of every bit, a W1C write (now and then of some
+  // bits only) and a read after it, or a STATUS read. A read samples in that
+  // cycle or one to three cycles before it, now and then one cycle earlier
+  // or later, and a W1C completes in the cycle before the set, in its cycle
+  // or in the cycle after. DERAND_OVERFLOW and a rise of o_busy are aimed at
+  // through the L1A phase, the other changes through the frames. STATUS
+  // reads fill the time up to each aim, so they meet the o_busy falls, which
+  // no aim can foresee. A reset in the middle of a frame halfway through is
+  // followed by reads of both registers.
   void bit_race() {
     struct Aim {
       uint64_t at;
@@ -878,7 +880,19 @@ class Scenario {
     constexpr uint64_t kLead = 8;  // cycles from the first free setup cycle to an aim
     uint64_t cycle = bench_.cycle() + 2;
     size_t next = 0;
+    const uint64_t reset = starts[starts.size() / 2] + kSlots / 2;
+    constexpr uint64_t kResetCycles = 3;
+    bool reset_done = false;
     while (cycle < end) {
+      if (!reset_done && cycle + 2 * kLead >= reset) {
+        const uint64_t after = reset + kResetCycles;
+        bench_.reset_at(reset, kResetCycles);
+        bench_.apb_write(after, reg::kBusyThreshold, 11);
+        bench_.apb_read(after + 1, reg::kStatus);
+        bench_.apb_read(after + 5, reg::kSticky);
+        cycle = after + 9;
+        reset_done = true;
+      }
       while (next < aims.size() && aims[next].at < cycle + kLead) ++next;
       Aim aim{0, false};
       const uint32_t kind = uniform(rng_, 5);
@@ -918,7 +932,10 @@ class Scenario {
         bench_.apb_read(sample - 1, reg::kSticky);
         cycle = sample + 3;
       } else {
-        bench_.apb_write(write - 1, reg::kSticky, 7);
+        // Now and then some bits only, or byte 0 not written
+        const uint32_t bits = uniform(rng_, 4) ? 7 : uniform(rng_, 1, 7);
+        const uint32_t strobes = uniform(rng_, 16) ? 0xF : 0xE;
+        bench_.apb_write(write - 1, reg::kSticky, bits, strobes);
         bench_.apb_read(write + 1, reg::kSticky);
         cycle = write + 5;
       }
