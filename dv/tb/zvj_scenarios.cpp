@@ -830,8 +830,9 @@ class Scenario {
   // or in the cycle after. DERAND_OVERFLOW and a rise of o_busy are aimed at
   // through the L1A phase, the other changes through the frames. STATUS
   // reads fill the time up to each aim, so they meet the o_busy falls, which
-  // no aim can foresee. A reset in the middle of a frame halfway through is
-  // followed by reads of both registers.
+  // no aim can foresee. A reset in the middle of a frame halfway through
+  // cuts the wait states of a STICKY read and is followed by reads of both
+  // registers.
   void bit_race() {
     struct Aim {
       uint64_t at;
@@ -883,15 +884,21 @@ class Scenario {
     const uint64_t reset = starts[starts.size() / 2] + kSlots / 2;
     constexpr uint64_t kResetCycles = 3;
     bool reset_done = false;
+    const auto reset_now = [&] {
+      for (; cycle + 4 <= reset - 2; cycle += 4) bench_.apb_read(cycle, reg::kStatus);
+      const uint64_t after = reset + kResetCycles;
+      bench_.reset_at(reset, kResetCycles);
+      bench_.apb_read(reset - 2, reg::kSticky);  // sampled again after the reset
+      bench_.apb_write(after + 3, reg::kBusyThreshold, 11);
+      bench_.apb_read(after + 4, reg::kStatus);
+      bench_.apb_read(after + 8, reg::kSticky);
+      cycle = after + 12;
+      reset_done = true;
+    };
     while (cycle < end) {
       if (!reset_done && cycle + 2 * kLead >= reset) {
-        const uint64_t after = reset + kResetCycles;
-        bench_.reset_at(reset, kResetCycles);
-        bench_.apb_write(after, reg::kBusyThreshold, 11);
-        bench_.apb_read(after + 1, reg::kStatus);
-        bench_.apb_read(after + 5, reg::kSticky);
-        cycle = after + 9;
-        reset_done = true;
+        reset_now();
+        continue;
       }
       while (next < aims.size() && aims[next].at < cycle + kLead) ++next;
       Aim aim{0, false};
@@ -920,6 +927,10 @@ class Scenario {
       const uint32_t form = aim.sticky ? 1 + uniform(rng_, 2) : 0;
       const uint64_t write = aim.at - 2 + uniform(rng_, 3);  // completes before, in or after the set cycle
       const uint64_t first = form == 0 ? sample - 1 : form == 1 ? sample - 4 : write - 1;
+      if (!reset_done && first + kLead >= reset) {
+        reset_now();
+        continue;
+      }
 
       // STATUS reads back to back up to the aim, so o_busy falls meet reads too
       for (; cycle + 4 <= first; cycle += 4) bench_.apb_read(cycle, reg::kStatus);
