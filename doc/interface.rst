@@ -712,6 +712,35 @@ takes one cycle more than lost valid, because each lane's header is compared
 with the reference BX ID, whose majority vote takes a pipeline stage of its
 own.
 
+Status and sticky updates
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A STICKY bit set by a cause in cycle ``c`` is seen by every read whose
+sample cycle is ``c + d`` or later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause in cycle ``c``
+     - ``d``
+   * - LINK_ERROR
+     - trailer slot of a frame with LINK_ERROR
+     - 5
+   * - BX_SPLIT
+     - trailer slot of a frame with BX_SPLIT
+     - 5
+   * - DERAND_OVERFLOW
+     - ``i_l1a_valid`` high for an L1A counted in L1A_OVERFLOW
+     - 4
+
+The event flags of a frame are complete only at its trailer, so the frame
+causes set their bits from there, with the delay of TRL_ERR_COUNT. A read
+whose sample cycle is ``s`` returns in STATUS.FRAME_OPEN whether a frame was
+open (slot 0 to slot 65) in cycle ``s - 4``, and in STATUS.BUSY the value of
+``o_busy`` in cycle ``s``. Reset drops every set not yet seen, and
+FRAME_OPEN reads 0 in the first four cycles after reset.
+
 Counters and registers that meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -163,7 +163,6 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
       }
     }
     event_.in.bx_split = 2 * matching <= enabled;
-    if (event_.in.bx_split) regs.flag(FlagCause::kSplit, cycle);
 
     regs.count_open();
     open_ = true;
@@ -184,7 +183,6 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
         status.state = zvj::LaneState::kLostValid;
         status.lost_column = eta;
         regs.count_lost_valid(lane, cycle);
-        regs.flag(FlagCause::kLostValid, cycle);
       } else {
         crc_[lane] = crc16_word(crc_[lane], word);
       }
@@ -205,6 +203,9 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
   }
   event_.trailer_cycle = cycle;
   closed = event_;
+  if (event_.in.bx_split) regs.flag(FlagCause::kSplit, cycle);
+  for (int lane = 0; lane < kNPhi; ++lane)
+    if (event_.in.lane[lane].state == zvj::LaneState::kLostValid) regs.flag(FlagCause::kLostValid, cycle);
   open_ = false;
   evnum_ = (evnum_ + 1) & 0xFFFFFF;
   return true;

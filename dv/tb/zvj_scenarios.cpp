@@ -858,10 +858,10 @@ class Scenario {
       }
       const uint64_t start = send_on_crossing(frame, cursor_ + crossing_gap());
       starts.push_back(start);
-      const uint64_t lost = start + static_cast<uint64_t>(lost_slot);
-      if (fault == 0) aims.push_back({start + flag_delay(FlagCause::kSplit), true});
-      if (fault == 1) aims.push_back({lost + flag_delay(FlagCause::kLostValid), true});
-      if (fault == 2) aims.push_back({start + kTrailerSlot + flag_delay(FlagCause::kTrailer), true});
+      const uint64_t trailer = start + kTrailerSlot;
+      if (fault == 0) aims.push_back({trailer + flag_delay(FlagCause::kSplit), true});
+      if (fault == 1) aims.push_back({trailer + flag_delay(FlagCause::kLostValid), true});
+      if (fault == 2) aims.push_back({trailer + flag_delay(FlagCause::kTrailer), true});
     }
 
     // FRAME_OPEN edges where frames do not follow each other

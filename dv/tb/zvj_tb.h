@@ -225,19 +225,21 @@ class TimedCount {
 };
 
 // STICKY AND STATUS TIMING
-// A STICKY bit is seen from a fixed delay after the cycle of its cause, and
-// a W1C write completing in cycle w clears from cycle w + 1 unless a set is
-// seen from that cycle too. STATUS shows the frame state (open from slot 0
-// to slot 65) and o_busy of a fixed number of cycles before the sample cycle.
+// A STICKY bit is seen from a fixed delay after the cycle of its cause,
+// which is the trailer slot for the three frame faults and the L1A cycle for
+// an overflow. A W1C write completing in cycle w clears from cycle w + 1
+// unless a set is seen from that cycle too. STATUS shows the frame state
+// (open from slot 0 to slot 65) and o_busy of a fixed number of cycles before
+// the sample cycle.
 enum class FlagCause { kSplit, kLostValid, kTrailer, kOverflow };
 constexpr int kFlagCauses = 4;
 const char* flag_cause_name(FlagCause cause);
 
 // Cycles from a cause to the first sample cycle that sees its bits, in cause order
-constexpr std::array<int, kFlagCauses> kFlagDelay = {6, 5, 5, 4};
+constexpr std::array<int, kFlagCauses> kFlagDelay = {5, 5, 5, 4};
 constexpr std::array<uint32_t, kFlagCauses> kFlagBits = {3, 1, 1, 4};  // BX_SPLIT sets LINK_ERROR as well
-constexpr int kFrameOpenDelay = 5;  // FRAME_OPEN after a cycle of the frame
-constexpr int kBusyDelay = 2;       // STATUS.BUSY after o_busy
+constexpr int kFrameOpenDelay = 4;  // FRAME_OPEN after a cycle of the frame
+constexpr int kBusyDelay = 0;       // STATUS.BUSY after o_busy
 
 inline int flag_delay(FlagCause cause) { return kFlagDelay[static_cast<int>(cause)]; }
 
