@@ -116,6 +116,16 @@ has been met least often for that counter. With `--require races` it fails
 unless every class of every counter is met at least 20 times, the lost-valid
 header error among them, and an increment meets a CNT_CLEAR.
 
+STICKY and STATUS reads are judged the same way, with the delays of the
+interface specification (section "Status and sticky updates"). The
+`bit_race` scenario sends frames with BX splits, lost valid and trailer
+errors and L1As against a stalling DAQ sink, and aims STICKY reads, W1C
+writes and STATUS reads at the cycles where a bit changes. With
+`--require bit_races` it fails unless every STICKY cause and both edges of
+every STATUS bit meet a read at the end of the setup cycle, at the end of
+the sample cycle and in the wait states, and a W1C completes in the cycle
+before, in and after a set of every cause.
+
 Every isolation table entry resets to 0xFFFF, which isolates every cluster.
 The random scenario therefore writes its own isolation tables, with
 CTRL.ENABLE clear, before its first event. Each cell gets the median
@@ -400,7 +410,9 @@ revision af63cd0.
   64 x 72 (`bash syn/synth.sh zvj_regs`, revisions 3812283 and 315b23a), and
   it has 64,665 in the whole-chip run. What remains is mostly the table
   flops with their write logic and the saturating counters.
-- No top-level test makes a read meet a STICKY set or a STATUS change.
+- The `bit_race` scenario aims its reads with the harness's own delays, so
+  its race counts are counted on the harness's timeline. FRAME_OPEN is not
+  read while CTRL.ENABLE or the lane enables change.
 - `counter_race` aims its reads at the L1A and frame-fault updates, whose
   cycles it knows. RECORDS_SENT and BUSY_CYCLES depend on when the DAQ
   accepts a word, so their reads fall in the gaps and meet their updates
