@@ -284,39 +284,37 @@ this machine while a whole-chip synthesis, two layouts and a gate-level
 synthesis ran beside it. The previous landing's CI took 37 minutes.
 
 Whole-chip synthesis for ASAP7 and static timing at the slow corner at
-440 MHz (2,272 ps), data pins only (`make synth` on revision a9aa822, 2 hours
-3 minutes and 5.5 GB on two cores under a heavy load). The RTL changed after
-that revision in three places that the run does not include: the glue of
-zvj_jet, zvj_eg_tau and zvj_sums moved into submodules with the same logic,
-two counter pulses of zvj_readout come one flop later, and the APB error
-flop has a reset.
+440 MHz (2,272 ps), data pins only (`make synth` on revision d72ea7f, whose
+RTL is that of this revision, 1 hour 47 minutes and 5.5 GB on two cores
+beside two layouts):
 
 | unit | cells | worst setup slack (ps) | worst path |
 | --- | --- | --- | --- |
-| zvj_link_rx | 35,249 | +1,478 | BX reference into the column towers |
-| zvj_calib | 118,478 | +966 | gain multiply |
-| zvj_jet | 189,708 | +1,025 | column mask fan-out into the window maxima |
-| zvj_eg_tau | 224,807 | +1,133 | centre ET into the isolation ring sum |
+| zvj_link_rx | 35,064 | +1,455 | slot counter into the event number |
+| zvj_calib | 118,068 | +948 | gain multiply |
+| zvj_jet | 187,665 | +1,021 | column mask fan-out into the window maxima |
+| zvj_eg_tau | 226,377 | +1,163 | column mask fan-out into the window edge ET |
 | zvj_sort | 412,922 | +1,325 | network side bits of the jet top-k into its column register |
-| zvj_sums | 175,562 | +643 | MHT vector fold into its term |
+| zvj_sums | 174,420 | +609 | MHT vector fold into its term |
 | zvj_frame_tx | 1,123 | +1,677 | event-info queue head into the frame |
-| zvj_readout | 31,455 | +1,233 | TREADY into o_busy |
-| zvj_regs | 64,665 | +1,314 | PENABLE into the tower mask write |
-| whole chip | 1,253,969 and 4 macros | +643 | |
+| zvj_readout | 31,442 | +1,241 | TREADY into o_busy |
+| zvj_regs | 64,637 | +1,314 | PENABLE into the tower mask write |
+| zvj_top glue | 3,389 | | |
+| whole chip | 1,255,107 and 4 macros | +609 | |
 
 The ten kept instances with the most cells of their own level (children that
 synthesis flattened included) from the same run:
 
 | instance | cells |
 | --- | --- |
-| u_jet/u_window | 131,487 |
-| u_eg_tau/u_window | 112,780 |
-| u_calib | 109,945 |
-| u_sums/u_mht_vector | 70,601 |
-| u_eg_tau | 60,591 |
-| u_sums/u_met_vector | 57,184 |
+| u_jet.u_window | 131,436 |
+| u_eg_tau.u_window | 114,488 |
+| u_calib | 109,535 |
+| u_sums.u_mht_vector | 69,672 |
+| u_eg_tau.u_iso | 60,299 |
+| u_sums.u_met_vector | 58,083 |
 | u_regs | 53,602 |
-| u_eg_tau/u_strip | 51,436 |
+| u_eg_tau.u_strip | 51,436 |
 | u_sort/u_tau_topk/u_net | 51,111 |
 | u_sort/u_eg_topk/u_net | 51,111 |
 
@@ -389,9 +387,6 @@ revision af63cd0.
 
 ## Known issues
 
-- The whole-chip synthesis is from revision a9aa822. The moves of the glue
-  into submodules, the later counter pulses and the reset of the APB error
-  flop came after it and have not been synthesized with the whole chip.
 - The layout is not complete. Of the 22 runs in `syn/pnr_runs.txt`,
   `frame_tx`, `cordic`, `link_rx`, `jet_strip`, `eg_tau_strip`,
   `met_vector`, `jet_cand`, `jet_pileup`, `sums_select` and `sums_store`
