@@ -239,7 +239,7 @@ on. Both corners (WC and BC) are timed at 2,272 ps.
 ## Measured results
 
 Simulation, coverage, formal and mutant figures are from `make ci` (run by
-`.ci/run` on a clean clone) on revision 20de3da, where all 85 top-level
+`.ci/run` on a clean clone) on revision 8298cb8, where all 90 top-level
 tests pass. The other figures name their revision.
 
 | target | measured by | result |
@@ -276,12 +276,12 @@ reaction of up to 19 cycles.
 | `readout.content` | every word of the tracked record on dense frames (word 0 with the header fields and L1A count, then the 20 words of its frame) and its hold while TREADY is low. It takes the checks that `readout.control` proves as assumptions, so the two together show exactly one record per matched L1A, equal to its slot's frame, in match order, and none without a match | unbounded (k-induction, depth 1) |
 | `readout.cover` | tracked record sent, overflow, duplicate, too old, expired slot, record sent with the derandomizer full | cover to 60 |
 
-In that run the longest proofs were `sort_topk.n4k3` (98 seconds) and
-`readout.content` (97 seconds), with two proofs at a time.
+In that run the longest proofs were `sort_topk.n4k3` (87 seconds) and
+`readout.content` (83 seconds), with two proofs at a time.
 
-`.ci/run` on a clean clone of revision 20de3da passed in 48 minutes on
-this machine while a whole-chip synthesis, two layouts and a gate-level
-synthesis ran beside it. The previous landing's CI took 37 minutes.
+`.ci/run` on a clean clone of revision 8298cb8 passed in 42 minutes on
+this machine while two layouts and the end of a whole-chip synthesis ran
+beside it. An earlier CI run with the machine to itself took 37 minutes.
 
 Whole-chip synthesis for ASAP7 and static timing at the slow corner at
 440 MHz (2,272 ps), data pins only (`make synth` on revision d72ea7f, whose
