@@ -337,6 +337,8 @@ Layout of the units at 16 x 24 (`make pnr`, then `make pnr-report`):
 | `jet_pileup` | 2,430 | 311 | 47 % | 2,213 of 2,213 | 0 | +760.5 / 0 | +82.8 / 0 | +1,313.7 / 0 | +31.3 / 0 | pass | 6589131 |
 | `sums_select` | 3,932 | 522 | 31 % | 4,007 of 4,007 | 0 | +849.6 / 0 | +109.4 / 0 | +1,360.2 / 0 | +46.9 / 0 | pass | 6589131 |
 | `sums_store` | 2,248 | 321 | 49 % | 2,091 of 2,091 | 0 | +1,179.0 / 0 | +83.8 / 0 | +1,494.8 / 0 | +36.1 / 0 | pass | 806a5aa |
+| `sort_jet_net` | 11,924 | 1,797 | 47 % | 11,431 of 11,431 | 0 | +852.2 / 0 | +49.9 / 0 | +1,337.5 / 0 | +18.3 / 0 | pass | 69048af |
+| `sort_jet_rank` | 14,896 | 1,634 | 46 % | 14,951 of 14,951 | 0 | +426.5 / 0 | +361.9 / 0 | +905.8 / 0 | +288.1 / 0 | pass | d72ea7f |
 
 Slacks are in ps, cells are standard cells after routing, fillers excluded.
 `frame_tx` ran without a hold margin and `cordic` and `jet_strip` with a
@@ -345,7 +347,11 @@ SDC. The RTL of those units has not changed since. `cordic` took 23 minutes
 and 4.3 GB on four cores, `link_rx` and `jet_strip` about 95 minutes and
 6.6 GB on three cores under a heavy load, `eg_tau_strip` and `met_vector`
 56 and 52 minutes and 6.9 and 6.3 GB, the four small runs 14 to 29
-minutes and at most 2.7 GB on two cores each. The other runs of
+minutes and at most 2.7 GB on two cores each. `sort_jet_net` and
+`sort_jet_rank` took 43 and 50 minutes and 4.6 and 3.0 GB on three cores.
+`sort_jet_rank` has no flops, so its paths run from input to output against
+the virtual clock. The RTL of every run above is that of this revision.
+`eg_tau_iso` did not finish (see the known issues), and the other runs of
 `syn/pnr_runs.txt` have not been made, so `make pnr-report` fails on this
 revision.
 
@@ -389,14 +395,23 @@ revision af63cd0.
 
 - The layout is not complete. Of the 22 runs in `syn/pnr_runs.txt`,
   `frame_tx`, `cordic`, `link_rx`, `jet_strip`, `eg_tau_strip`,
-  `met_vector`, `jet_cand`, `jet_pileup`, `sums_select` and `sums_store`
-  pass and the others have not been made. A run of 20,000 cells took 50 to
-  95 minutes here, so the remaining runs (about 275,000 cells) need about 20
-  hours one at a time. `eg_tau_iso` (4,096 table ports, 5 %) may fail pin
-  placement and need another utilisation. The earlier `link_rx` attempts
-  missed hold at BC or stopped at the flow's limit of hold buffers, because
-  inputs were timed against the ideal clock edge and hold carried the 40 ps
-  of jitter. Both were changed in `syn/zvj.sdc` before the passing run.
+  `met_vector`, `jet_cand`, `jet_pileup`, `sums_select`, `sums_store`,
+  `sort_jet_net` and `sort_jet_rank` pass. `calib`, `jet_window`,
+  `eg_tau_window`, `mht_vector`, `readout`, `regs`, `sort_jet`, `sort_clu`
+  and `sort_clu_net` have not been made (about 250,000 cells, some 15 hours
+  of runs here). The earlier `link_rx` attempts missed hold at BC or stopped
+  at the flow's limit of hold buffers, because inputs were timed against the
+  ideal clock edge and hold carried the 40 ps of jitter. Both were changed in
+  `syn/zvj.sdc` before the passing run.
+- `eg_tau_iso` misses its layout after two attempts. Both were killed by the
+  out-of-memory killer in the first pass of detailed routing, at 5 %
+  utilisation with 14.3 GB (revision d72ea7f) and at 9 % with 16.9 GB after
+  a fifth of the pass (revision 8298cb8), each beside another layout on this
+  23 GB machine. The best figures are from the second attempt after global
+  routing: 32,276 instances, setup slack +753.8 ps and hold slack +10.2 ps at
+  WC, no negative TNS. The run has about 6,700 port bits, most of them the
+  two isolation tables, so a layout that takes the tables from registers
+  inside the run, or one run per cluster kind, would need far fewer pins.
 - About 260, 500 and 350 cells of zvj_jet, zvj_eg_tau and zvj_sums (column
   info, thresholds, the tag line beside the CORDIC) sit in no layout run.
   Paths through a cut instance are timed only in pieces against the port
