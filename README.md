@@ -400,8 +400,8 @@ revision af63cd0.
   `met_vector`, `jet_cand`, `jet_pileup`, `sums_select`, `sums_store`,
   `sort_jet_net`, `sort_jet_rank` and `sort_clu_net` pass. `calib`,
   `jet_window`, `eg_tau_window`, `mht_vector`, `readout`, `regs`,
-  `sort_jet` and `sort_clu` have not been made (about 270,000 cells before
-  layout, some 15 hours of runs here). The earlier `link_rx` attempts missed hold at BC or stopped
+  `sort_jet` and `sort_clu` have not been made (about 285,000 cells before
+  layout, some 19 hours of runs here one at a time). The earlier `link_rx` attempts missed hold at BC or stopped
   at the flow's limit of hold buffers, because inputs were timed against the
   ideal clock edge and hold carried the 40 ps of jitter. Both were changed in
   `syn/zvj.sdc` before the passing run.
