@@ -401,10 +401,11 @@ revision af63cd0.
   `sort_jet_net`, `sort_jet_rank` and `sort_clu_net` pass. `calib`,
   `jet_window`, `eg_tau_window`, `mht_vector`, `readout`, `regs`,
   `sort_jet` and `sort_clu` have not been made (about 285,000 cells before
-  layout, some 19 hours of runs here one at a time). The earlier `link_rx` attempts missed hold at BC or stopped
-  at the flow's limit of hold buffers, because inputs were timed against the
-  ideal clock edge and hold carried the 40 ps of jitter. Both were changed in
-  `syn/zvj.sdc` before the passing run.
+  layout, some 19 hours of runs here one at a time). The earlier `link_rx`
+  attempts missed hold at BC or stopped at the flow's limit of hold buffers,
+  because inputs were timed against the ideal clock edge and hold carried
+  the 40 ps of jitter. Both were changed in `syn/zvj.sdc` before the passing
+  run.
 - `eg_tau_iso` misses its layout after two attempts. Both were killed by the
   out-of-memory killer in the first pass of detailed routing, at 5 %
   utilisation with 14.3 GB (revision d72ea7f) and at 9 % with 16.9 GB after
@@ -420,8 +421,10 @@ revision af63cd0.
   budget.
 - The pipelined register read took zvj_regs from 84,093 to 63,752 cells at
   64 x 72 (`bash syn/synth.sh zvj_regs`, revisions 3812283 and 315b23a), and
-  it has 64,665 in the whole-chip run. What remains is mostly the table
+  it has 64,637 in the whole-chip run. What remains is mostly the table
   flops with their write logic and the saturating counters.
+- The gate-level compare run has no saturated tower, link error or BX
+  split, and no cluster of ET 256 or more beside an isolation table entry.
 - The `bit_race` scenario aims its reads with the harness's own delays, so
   its race counts are counted on the harness's timeline. FRAME_OPEN is not
   read while CTRL.ENABLE or the lane enables change.
