@@ -340,6 +340,7 @@ Layout of the units at 16 x 24 (`make pnr`, then `make pnr-report`):
 | `sort_jet_net` | 11,924 | 1,797 | 47 % | 11,431 of 11,431 | 0 | +852.2 / 0 | +49.9 / 0 | +1,337.5 / 0 | +18.3 / 0 | pass | 69048af |
 | `sort_jet_rank` | 14,896 | 1,634 | 46 % | 14,951 of 14,951 | 0 | +426.5 / 0 | +361.9 / 0 | +905.8 / 0 | +288.1 / 0 | pass | d72ea7f |
 | `sort_clu_net` | 23,859 | 3,608 | 47 % | 23,105 of 23,105 | 0 | +1,003.5 / 0 | +43.0 / 0 | +1,428.0 / 0 | +16.0 / 0 | pass | 69048af |
+| `mht_vector` | 27,728 | 3,580 | 46 % | 26,866 of 26,866 | 0 | +286.9 / 0 | +54.0 / 0 | +1,028.3 / 0 | +21.5 / 0 | pass | 269dfb1 |
 
 Slacks are in ps, cells are standard cells after routing, fillers excluded.
 `frame_tx` ran without a hold margin and `cordic` and `jet_strip` with a
@@ -350,7 +351,8 @@ and 4.3 GB on four cores, `link_rx` and `jet_strip` about 95 minutes and
 56 and 52 minutes and 6.9 and 6.3 GB, the four small runs 14 to 29
 minutes and at most 2.7 GB on two cores each. `sort_jet_net` and
 `sort_jet_rank` took 43 and 50 minutes and 4.6 and 3.0 GB on three cores,
-`sort_clu_net` 93 minutes and 8.3 GB.
+`sort_clu_net` 93 minutes and 8.3 GB, and `mht_vector` 48 minutes and
+8.7 GB on five cores.
 `sort_jet_rank` has no flops, so its paths run from input to output against
 the virtual clock. The RTL of every run above is that of this revision.
 `eg_tau_iso` did not finish (see the known issues), and the other runs of
@@ -398,10 +400,10 @@ revision af63cd0.
 - The layout is not complete. Of the 22 runs in `syn/pnr_runs.txt`,
   `frame_tx`, `cordic`, `link_rx`, `jet_strip`, `eg_tau_strip`,
   `met_vector`, `jet_cand`, `jet_pileup`, `sums_select`, `sums_store`,
-  `sort_jet_net`, `sort_jet_rank` and `sort_clu_net` pass. `calib`,
-  `jet_window`, `eg_tau_window`, `mht_vector`, `readout`, `regs`,
-  `sort_jet` and `sort_clu` have not been made (about 285,000 cells before
-  layout, some 19 hours of runs here one at a time). The earlier `link_rx`
+  `sort_jet_net`, `sort_jet_rank`, `sort_clu_net` and `mht_vector` pass.
+  `calib`, `jet_window`, `eg_tau_window`, `readout`, `regs`, `sort_jet` and
+  `sort_clu` have not been made (about 264,000 cells before layout, some 17
+  hours of runs here one at a time). The earlier `link_rx`
   attempts missed hold at BC or stopped at the flow's limit of hold buffers,
   because inputs were timed against the ideal clock edge and hold carried
   the 40 ps of jitter. Both were changed in `syn/zvj.sdc` before the passing
