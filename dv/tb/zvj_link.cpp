@@ -198,14 +198,11 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
     if (!traffic.valid(cycle, lane) || (word >> 16) != kTrailerMarker || (word & 0xFFFF) != crc_[lane]) {
       status.state = zvj::LaneState::kTrailerError;
       regs.count_trailer_error(lane, cycle);
-      regs.flag(FlagCause::kTrailer, cycle);
     }
   }
   event_.trailer_cycle = cycle;
   closed = event_;
-  if (event_.in.bx_split) regs.flag(FlagCause::kSplit, cycle);
-  for (int lane = 0; lane < kNPhi; ++lane)
-    if (event_.in.lane[lane].state == zvj::LaneState::kLostValid) regs.flag(FlagCause::kLostValid, cycle);
+  regs.flag_event(closed);
   open_ = false;
   evnum_ = (evnum_ + 1) & 0xFFFFFF;
   return true;

@@ -204,6 +204,7 @@ void RegModel::count_event(const LinkEvent& event) {
   flag_event(event);
 }
 
+// Every frame cause is seen from the frame's trailer slot
 void RegModel::flag_event(const LinkEvent& event) {
   bool lost = false;
   bool trailer = false;
@@ -211,8 +212,9 @@ void RegModel::flag_event(const LinkEvent& event) {
     lost |= status.state == zvj::LaneState::kLostValid;
     trailer |= status.state == zvj::LaneState::kTrailerError;
   }
-  if (event.in.bx_split || lost || trailer) sticky_ |= 1;
-  if (event.in.bx_split) sticky_ |= 2;
+  if (event.in.bx_split) flag(FlagCause::kSplit, event.trailer_cycle);
+  if (lost) flag(FlagCause::kLostValid, event.trailer_cycle);
+  if (trailer) flag(FlagCause::kTrailer, event.trailer_cycle);
 }
 
 void RegModel::flag(FlagCause cause, uint64_t cycle) {

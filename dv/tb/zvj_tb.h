@@ -327,7 +327,7 @@ class RegModel {
   void count_trailer_error(int lane, uint64_t cause) {
     trl_err_[lane].add(cause, count_delay(CountFamily::kTrailerErrors));
   }
-  void flag_event(const LinkEvent& event);  // STICKY of a closed event, outside a timed run
+  void flag_event(const LinkEvent& event);  // STICKY causes of a closed event
   void flag(FlagCause cause, uint64_t cycle);
 
   bool enable() const { return ctrl_ & 1; }
