@@ -752,10 +752,27 @@ Counters and registers that meet
 * Thresholds, LANE_ENABLE and CTRL.ENABLE apply per event. An event uses
   the register values sampled by the same rising edge that samples its header
   words. A write completing at that edge or later applies to the next event.
-* A GAIN or TOWER_MASK entry written during an event applies from the next
-  column that is read after the write completes. Tests that compare with the
-  reference model change tables only while ENABLE is clear and no frame is
-  open.
+* A table write (GAIN, TOWER_MASK, EG_ISO_LUT, TAU_ISO_LUT) completing in
+  cycle ``w`` reaches its table at the end of cycle ``w + 1``. A column is
+  named by the cycle of its slot, and a cluster by the slot of its centre
+  column. The write is seen by every column or cluster from the first one
+  below on, and by none before it:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - table
+       - first user of a write completing in cycle ``w``
+     * - GAIN, TOWER_MASK
+       - the column in slot cycle ``w - 2``
+     * - EG_ISO_LUT, TAU_ISO_LUT
+       - the cluster whose centre column is in slot cycle ``w - 14``
+
+  Software and tests change tables only after the last beat of the last
+  frame sent has left ``o_gt`` (the cycle after its ``o_gt_last``), with
+  ENABLE clear, so that every event sees one set of tables. A frame can
+  still be inside the pipeline when FRAME_OPEN reads 0, so FRAME_OPEN alone
+  is not enough.
 * A read returns the values held in its sample cycle, STATUS included. A
   hardware update made at the end of the sample cycle or in the wait states
   after it (a counter increment, a STICKY set) is not seen by that read and

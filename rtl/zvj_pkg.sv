@@ -48,6 +48,21 @@ package zvj_pkg;
   localparam int ISO_ETA_BINS = 8;
   localparam int ISO_ET_BINS = 16;
 
+  // TABLE PORT, register block to the unit that holds a table
+  // A write arrives one cycle after its APB transfer completed, and the data
+  // of a read comes back in the cycle after the request. APB carries one
+  // transfer at a time, so write and read never meet on the port.
+  localparam int TABLE_ADDR_W = 10;  // word address, PADDR[11:2]
+  localparam int TABLE_READ_LAT = 1;
+
+  typedef struct packed {
+    logic                    write;
+    logic                    read;
+    logic [TABLE_ADDR_W-1:0] addr;
+    logic [31:0]             wdata;
+    logic [3:0]              wstrb;
+  } table_req_t;
+
   // LATENCY, cycles
   localparam int RX_LAT = 4;  // lane pins to link_rx column stream
   localparam int CAL_LAT = 3;  // link_rx stream to calib stream
