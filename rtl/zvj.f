@@ -6,6 +6,7 @@ rtl/zvj_evq.sv
 rtl/zvj_lane_count.sv
 rtl/zvj_link_rx.sv
 rtl/zvj_calib_rho.sv
+rtl/zvj_calib_table.sv
 rtl/zvj_calib.sv
 rtl/zvj_win_info.sv
 rtl/zvj_jet_strip.sv

@@ -6,25 +6,24 @@ module zvj_calib
     parameter int N_ETA = zvj_pkg::N_ETA,
     parameter int N_PHI = zvj_pkg::N_PHI
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // RAW COLUMN STREAM
-    input  col_info_t                             i_col_info,
-    input  raw_tower_t  [   N_PHI-1:0]            i_col_tower,
-    input  thresholds_t [EV_DEPTH-1:0]            i_snap,
-    // TABLES
-    input  logic        [   N_ETA-1:0][     11:0] i_gain_em,
-    input  logic        [   N_ETA-1:0][     11:0] i_gain_had,
-    input  logic        [   N_PHI-1:0][N_ETA-1:0] i_tower_mask,
+    input  col_info_t                  i_col_info,
+    input  raw_tower_t  [   N_PHI-1:0] i_col_tower,
+    input  thresholds_t [EV_DEPTH-1:0] i_snap,
+    // TABLE PORT
+    input  table_req_t                 i_table,
+    output logic        [        31:0] o_table_rdata,
     // CALIBRATED COLUMN STREAM
-    output col_info_t                             o_col_info,
-    output tower_t      [   N_PHI-1:0]            o_col_tower,
-    output col_info_t                             o_rho_info,
-    output logic        [   RHO_W-1:0]            o_rho,
+    output col_info_t                  o_col_info,
+    output tower_t      [   N_PHI-1:0] o_col_tower,
+    output col_info_t                  o_rho_info,
+    output logic        [   RHO_W-1:0] o_rho,
     // EVENT SATURATION
-    output logic                                  o_event_sat_valid,
-    output logic                                  o_event_sat,
-    output tag_t                                  o_event_sat_tag
+    output logic                       o_event_sat_valid,
+    output logic                       o_event_sat,
+    output tag_t                       o_event_sat_tag
 );
 
   // WIDTHS
@@ -40,6 +39,9 @@ module zvj_calib
 
   // STAGE 1, TABLE READ AND MASK
   logic       [ETA_INDEX_W-1:0] eta_index;
+  logic       [     GAIN_W-1:0] gain_em;
+  logic       [     GAIN_W-1:0] gain_had;
+  logic       [      N_PHI-1:0] col_mask;
   col_info_t                    info1_r;
   logic       [     GAIN_W-1:0] gain_em1_r;
   logic       [     GAIN_W-1:0] gain_had1_r;
@@ -48,11 +50,25 @@ module zvj_calib
 
   assign eta_index = i_col_info.eta[ETA_INDEX_W-1:0];
 
+  zvj_calib_table #(
+      .N_ETA(N_ETA),
+      .N_PHI(N_PHI)
+  ) u_table (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_table      (i_table),
+      .o_table_rdata(o_table_rdata),
+      .i_eta_index  (eta_index),
+      .o_gain_em    (gain_em),
+      .o_gain_had   (gain_had),
+      .o_mask       (col_mask)
+  );
+
   // A dead tower is zeroed before the gain, so it leaves with em, had, et,
   // fg and sat all clear without further gating.
   always_comb begin
     for (int phi = 0; phi < N_PHI; phi++) begin
-      raw1_nxt[phi].dead = i_col_tower[phi].dead || i_tower_mask[phi][eta_index];
+      raw1_nxt[phi].dead = i_col_tower[phi].dead || col_mask[phi];
       raw1_nxt[phi].em   = raw1_nxt[phi].dead ? '0 : i_col_tower[phi].em;
       raw1_nxt[phi].had  = raw1_nxt[phi].dead ? '0 : i_col_tower[phi].had;
       raw1_nxt[phi].fg   = raw1_nxt[phi].dead ? '0 : i_col_tower[phi].fg;
@@ -61,8 +77,8 @@ module zvj_calib
 
   always_ff @(posedge i_clk) begin
     raw1_r      <= raw1_nxt;
-    gain_em1_r  <= i_gain_em[eta_index];
-    gain_had1_r <= i_gain_had[eta_index];
+    gain_em1_r  <= gain_em;
+    gain_had1_r <= gain_had;
   end
 
   // STAGE 2, GAIN
