@@ -15,6 +15,7 @@ rtl/zvj_jet_cand.sv
 rtl/zvj_jet.sv
 rtl/zvj_eg_tau_strip.sv
 rtl/zvj_eg_tau_window.sv
+rtl/zvj_iso_table.sv
 rtl/zvj_eg_tau_iso.sv
 rtl/zvj_eg_tau.sv
 rtl/zvj_sort_net.sv

@@ -9,21 +9,21 @@ module zvj_eg_tau
     parameter int N_PHI = zvj_pkg::N_PHI
     /* verilator lint_on VARHIDDEN */
 ) (
-    input  logic                                                       i_clk,
-    input  logic                                                       i_rst_n,
-    input  col_info_t                                                  i_col_info,
-    input  tower_t      [       N_PHI-1:0]                             i_col_tower,
-    input  thresholds_t [    EV_DEPTH-1:0]                             i_snap,
-    input  col_info_t                                                  i_sum9_info,
-    input  logic        [       N_PHI-1:0][     SUM9_W-1:0]            i_sum9_et,
-    input  logic        [       N_PHI-1:0][    NSAT9_W-1:0]            i_sum9_nsat,
-    input  logic        [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] i_eg_iso_lut,
-    input  logic        [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] i_tau_iso_lut,
-    output col_info_t                                                  o_cand_info,
-    output logic        [ N_CLU_LANES-1:0]                             o_eg_valid,
-    output cluster_t    [ N_CLU_LANES-1:0]                             o_eg,
-    output logic        [ N_CLU_LANES-1:0]                             o_tau_valid,
-    output cluster_t    [ N_CLU_LANES-1:0]                             o_tau
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  col_info_t                                  i_col_info,
+    input  tower_t      [      N_PHI-1:0]              i_col_tower,
+    input  thresholds_t [   EV_DEPTH-1:0]              i_snap,
+    input  col_info_t                                  i_sum9_info,
+    input  logic        [      N_PHI-1:0][ SUM9_W-1:0] i_sum9_et,
+    input  logic        [      N_PHI-1:0][NSAT9_W-1:0] i_sum9_nsat,
+    input  table_req_t                                 i_table,
+    output logic        [      ISO_W-1:0]              o_table_rdata,
+    output col_info_t                                  o_cand_info,
+    output logic        [N_CLU_LANES-1:0]              o_eg_valid,
+    output cluster_t    [N_CLU_LANES-1:0]              o_eg,
+    output logic        [N_CLU_LANES-1:0]              o_tau_valid,
+    output cluster_t    [N_CLU_LANES-1:0]              o_tau
 );
 
   localparam int WIN_COLS = 7;
@@ -179,8 +179,8 @@ module zvj_eg_tau
       .i_cluster_eta  (info_pipe[SUM9_LAT-1].eta),
       .i_sum9_et      (i_sum9_et),
       .i_sum9_nsat    (i_sum9_nsat),
-      .i_eg_iso_lut   (i_eg_iso_lut),
-      .i_tau_iso_lut  (i_tau_iso_lut),
+      .i_table        (i_table),
+      .o_table_rdata  (o_table_rdata),
       .o_eg_valid     (o_eg_valid),
       .o_eg           (o_eg),
       .o_tau_valid    (o_tau_valid),

@@ -10,31 +10,35 @@ module zvj_eg_tau_iso
     parameter int CORE_ET_W = TET_W + 4,
     parameter int CORE_NSAT_W = 4
 ) (
-    input  logic                                                    i_clk,
-    input  logic                                                    i_rst_n,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
     // CLUSTERS BY PHI, STAGE 0
-    input  logic     [       ETA_W-1:0]                             i_found_eta,
-    input  logic     [       N_PHI-1:0]                             i_eg_found,
-    input  logic     [       N_PHI-1:0][   CLU_ET_W-1:0]            i_eg_et,
-    input  logic     [       N_PHI-1:0][      ISO_W-1:0]            i_eg_iso,
-    input  logic     [       N_PHI-1:0]                             i_tau_found,
-    input  logic     [       N_PHI-1:0][   CLU_ET_W-1:0]            i_tau_et,
-    input  logic     [       N_PHI-1:0][  CORE_ET_W-1:0]            i_tau_core_et,
-    input  logic     [       N_PHI-1:0][CORE_NSAT_W-1:0]            i_tau_core_nsat,
-    input  logic     [       N_PHI-1:0][            1:0]            i_found_fg,
+    input  logic       [      ETA_W-1:0]                  i_found_eta,
+    input  logic       [      N_PHI-1:0]                  i_eg_found,
+    input  logic       [      N_PHI-1:0][   CLU_ET_W-1:0] i_eg_et,
+    input  logic       [      N_PHI-1:0][      ISO_W-1:0] i_eg_iso,
+    input  logic       [      N_PHI-1:0]                  i_tau_found,
+    input  logic       [      N_PHI-1:0][   CLU_ET_W-1:0] i_tau_et,
+    input  logic       [      N_PHI-1:0][  CORE_ET_W-1:0] i_tau_core_et,
+    input  logic       [      N_PHI-1:0][CORE_NSAT_W-1:0] i_tau_core_nsat,
+    input  logic       [      N_PHI-1:0][            1:0] i_found_fg,
     // SAME COLUMN, STAGE 2
-    input  logic     [       ETA_W-1:0]                             i_cluster_eta,
+    input  logic       [      ETA_W-1:0]                  i_cluster_eta,
     // 9 X 9 SUMS, STAGE 3
-    input  logic     [       N_PHI-1:0][     SUM9_W-1:0]            i_sum9_et,
-    input  logic     [       N_PHI-1:0][    NSAT9_W-1:0]            i_sum9_nsat,
-    // ISOLATION TABLES
-    input  logic     [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] i_eg_iso_lut,
-    input  logic     [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] i_tau_iso_lut,
+    input  logic       [      N_PHI-1:0][     SUM9_W-1:0] i_sum9_et,
+    input  logic       [      N_PHI-1:0][    NSAT9_W-1:0] i_sum9_nsat,
+    // ISOLATION TABLE PORT
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Entries are 16 bits wide, so the upper half of the write data and its
+    // two strobes are not needed.
+    input  table_req_t                                    i_table,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       [      ISO_W-1:0]                  o_table_rdata,
     // CLUSTER LANES, STAGE 4
-    output logic     [ N_CLU_LANES-1:0]                             o_eg_valid,
-    output cluster_t [ N_CLU_LANES-1:0]                             o_eg,
-    output logic     [ N_CLU_LANES-1:0]                             o_tau_valid,
-    output cluster_t [ N_CLU_LANES-1:0]                             o_tau
+    output logic       [N_CLU_LANES-1:0]                  o_eg_valid,
+    output cluster_t   [N_CLU_LANES-1:0]                  o_eg,
+    output logic       [N_CLU_LANES-1:0]                  o_tau_valid,
+    output cluster_t   [N_CLU_LANES-1:0]                  o_tau
 );
 
   localparam int LANE_PHIS = 2;
@@ -42,6 +46,11 @@ module zvj_eg_tau_iso
   localparam int BIN_W = $clog2(ISO_ET_BINS);
   localparam int BIN_SHIFT = 4;  // ET bins are 16 counts wide
   localparam int ETA_CODES = 2 ** ETA_W;
+  localparam int INDEX_W = $clog2(ISO_ETA_BINS * ISO_ET_BINS);
+  localparam int REGION_W = TABLE_ADDR_W - INDEX_W;
+  localparam int STRB_W = ISO_W / 8;
+  localparam logic [REGION_W-1:0] EG_REGION = 3'b110;
+  localparam logic [REGION_W-1:0] TAU_REGION = 3'b111;
 
   typedef logic [CLU_ET_W-1:0] clu_et_t;
   typedef logic [ISO_W-1:0] iso_t;
@@ -63,16 +72,74 @@ module zvj_eg_tau_iso
 
   localparam logic [ETA_CODES-1:0][ROW_W-1:0] ETA_BIN = eta_bins();
 
-  // ISOLATION TABLE ROWS
-  // Every centre of a column shares one eta bin, so one row per table is
-  // read per column.
-  iso_row_t eg_row_r;
-  iso_row_t tau_row_r;
+  // TABLE PORT DECODE
+  // Word addresses 0x300 to 0x37F hold EG_ISO_LUT and 0x380 to 0x3FF
+  // TAU_ISO_LUT, with the entry index in the low bits.
+  logic eg_hit;
+  logic tau_hit;
+  logic [INDEX_W-1:0] table_index;
+  logic eg_write;
+  logic tau_write;
+  logic eg_read;
+  logic tau_read;
+  logic read_tau_r;  // last read went to the tau table
+  iso_t eg_rdata;
+  iso_t tau_rdata;
+
+  assign eg_hit      = i_table.addr[TABLE_ADDR_W-1:INDEX_W] == EG_REGION;
+  assign tau_hit     = i_table.addr[TABLE_ADDR_W-1:INDEX_W] == TAU_REGION;
+  assign table_index = i_table.addr[INDEX_W-1:0];
+  assign eg_write    = i_table.write && eg_hit;
+  assign tau_write   = i_table.write && tau_hit;
+  assign eg_read     = i_table.read && eg_hit;
+  assign tau_read    = i_table.read && tau_hit;
 
   always_ff @(posedge i_clk) begin
-    eg_row_r  <= i_eg_iso_lut[ETA_BIN[i_found_eta]];
-    tau_row_r <= i_tau_iso_lut[ETA_BIN[i_found_eta]];
+    if (!i_rst_n) begin
+      read_tau_r <= 1'b0;
+    end else if (i_table.read) begin
+      read_tau_r <= tau_hit;
+    end
   end
+
+  assign o_table_rdata = read_tau_r ? tau_rdata : eg_rdata;
+
+  // ISOLATION TABLES
+  // Every centre of a column shares one eta bin, so one row per table is
+  // read per column.
+  logic [ROW_W-1:0] found_row;
+  iso_row_t eg_row;
+  iso_row_t tau_row;
+
+  assign found_row = ETA_BIN[i_found_eta];
+
+  zvj_iso_table u_eg_table (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_write      (eg_write),
+      .i_write_index(table_index),
+      .i_write_data (i_table.wdata[ISO_W-1:0]),
+      .i_write_strb (i_table.wstrb[STRB_W-1:0]),
+      .i_read       (eg_read),
+      .i_read_index (table_index),
+      .o_read_data  (eg_rdata),
+      .i_row        (found_row),
+      .o_row        (eg_row)
+  );
+
+  zvj_iso_table u_tau_table (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_write      (tau_write),
+      .i_write_index(table_index),
+      .i_write_data (i_table.wdata[ISO_W-1:0]),
+      .i_write_strb (i_table.wstrb[STRB_W-1:0]),
+      .i_read       (tau_read),
+      .i_read_index (table_index),
+      .o_read_data  (tau_rdata),
+      .i_row        (found_row),
+      .o_row        (tau_row)
+  );
 
   // LANE SELECT
   // Seeds of one kind are at least two apart in phi, so a lane sees at most
@@ -189,8 +256,8 @@ module zvj_eg_tau_iso
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < N_CLU_LANES; l++) begin
-      eg_limit_r[l]  <= eg_row_r[eg_bin[l]];
-      tau_limit_r[l] <= tau_row_r[tau_bin[l]];
+      eg_limit_r[l]  <= eg_row[eg_bin[l]];
+      tau_limit_r[l] <= tau_row[tau_bin[l]];
     end
     eg_limit_et_r         <= eg_lane_et_r;
     eg_limit_iso_r        <= eg_lane_iso_r;
@@ -339,6 +406,37 @@ module zvj_eg_tau_iso
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_tau_valid[l] |-> (o_tau[l].et != '0));
   end
+
+  // Table port
+  logic check_live;  // the previous cycle was out of reset
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_live <= 1'b0;
+    end else begin
+      check_live <= 1'b1;
+    end
+  end
+
+  // verilog_format: off
+  a_table_write_read_apart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_table.write && i_table.read));
+
+  a_table_write_single : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_table.write |=> !i_table.write);
+
+  a_table_read_single : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_table.read |=> !i_table.read);
+
+  a_table_mapped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_table.write || i_table.read |-> eg_hit || tau_hit);
+
+  a_table_rdata_holds : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_live && !$past(i_table.read) |-> $stable(o_table_rdata));
+
+  a_table_rdata_select : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_table.read |=> o_table_rdata == ($past(tau_hit) ? tau_rdata : eg_rdata));
+  // verilog_format: on
 `endif
 
 endmodule
