@@ -1,0 +1,583 @@
+zvj verification notes
+======================
+
+The top-level testbench is a C++ harness around the Verilated RTL, built
+from ``dv/tb`` and the reference model in ``dv/model``. It generates events,
+plays them into the design on all lanes and runs the same events through the
+model. Every frame, DAQ record, register read and L1A outcome is checked as
+it appears. The harness is built twice, ``build/zvj_sim`` at 64 x 72 and
+``build/zvj_sim_small`` at 16 x 24. A run passes when every check holds and
+at least one event has passed.
+
+Checks
+------
+
+Every run checks:
+
+* that every event gives exactly one frame, with well-formed
+  ``o_gt_valid``, first and last beats, and a constant latency of at most 48
+  cycles from trailer to last beat,
+* MET and MHT against double precision, within 0.25 GeV + 0.2 %,
+* every DAQ record against the model's frame, in L1A order and held under
+  backpressure, and the L1A outcomes and ``o_busy`` against the readout
+  rules,
+* the APB responses, every counter read against its value in the read's
+  sample cycle, and all counters and status at the end of the run,
+* that no assertion of the design fails.
+
+With ``--compare`` every frame is also compared bit for bit with the model:
+the header (BX ID, event number, flags, lane masks), the sorted jet, e/gamma
+and tau lists, the sums, and the unused bits, which must be zero. The first
+object that differs is printed. ``--help`` lists the options.
+
+Tests
+-----
+
+``dv/tests/tests.txt`` holds one top-level test per line, with its name, the
+harness build and the arguments. ``make test`` runs them through
+``dv/run_tests.sh``, which gives each test its line number as Verilator
+seed, stops it after an hour and writes its log to ``build/tests/``.
+``bash dv/run_tests.sh PATTERN`` runs only the tests whose names match the
+regular expression. The ``user_*`` tests are the command lines given for
+running the harness by hand.
+
+``dv/tests/known_issues.txt`` lists tests and field groups that are known to
+fail. Both are reported and do not fail the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - effect
+   * - ``test NAME REASON``
+     - a failing test is reported as KNOWN with its reason, a passing one as
+       FIXED
+   * - ``field GROUP``
+     - misses in the field group (``header``, ``jet``, ``eg``, ``tau``,
+       ``sums``, ``unused``) are counted and reported, not failed
+
+Scenarios
+---------
+
+``--scenario NAME`` picks the stimulus, ``random`` when none is given. An
+unknown name lists them all. For example::
+
+   ./build/zvj_sim --scenario crc_error --events 40 --compare
+
+Unless the table says otherwise, a scenario sends random events from the
+generator at the run's pile-up and occupancy. Gaps between frames are zero
+cycles in six cases of ten, 1 to 20 cycles in three and 100 cycles in one.
+A quiet background is a random event at an eighth of the pile-up. The
+scenarios from ``readout`` down to ``bit_race`` start every frame on one of
+the node's crossings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - scenario
+     - stimulus
+     - tests
+   * - ``random``
+     - Random events with random gaps. Isolation tables not given with
+       ``--reg`` are written by the scenario before the first event (section
+       "Isolation tables of the random scenario").
+     - ``random_s1``, ``random_s2``, ``random_s3``, ``random_small_s4``,
+       ``random_small_s5``, ``full_occupancy``, ``full_occupancy_small``,
+       ``tables_files``, ``tables_files_small``, ``tables_mixed``,
+       ``tables_mixed_small``, ``lane_enable_reg``, ``luts``,
+       ``luts_small``, ``l1a_interleaved``, ``l1a_interleaved_small``,
+       ``user_random``, ``user_full_occupancy``, ``user_iso_lut``,
+       ``user_l1a``
+   * - ``plateau``
+     - Towers of equal value: a whole ring, two adjacent rings, small
+       rectangles (one across the phi seam), a ring of saturated towers, and
+       single towers four and five apart. Every other event has a quiet
+       background.
+     - ``plateau``, ``plateau_small``
+   * - ``seam``
+     - Deposits at the phi seam: a pair on the last phi and phi 0, seeds at
+       phi 4 and the last phi, a seed every five phi from phi 1, and small
+       clusters across the seam. Two events in three have a quiet background.
+     - ``seam``, ``seam_small``
+   * - ``eta_edge``
+     - Deposits on the first and last eta columns, slightly larger towers
+       one to four columns inside them, and a saturated tower on an edge
+       column in every fourth event.
+     - ``eta_edge``, ``eta_edge_small``
+   * - ``saturated``
+     - Random events with one to six saturated towers (EM, hadronic or
+       both). Every eighth event is saturated throughout.
+     - ``saturated``, ``saturated_small``
+   * - ``crc_error``
+     - In the middle event one lane has a CRC bit flipped. Two events later
+       the next lane has a bad trailer marker, and two events after that
+       the lane after it loses valid in its trailer slot.
+     - ``crc_error``, ``crc_error_small``
+   * - ``dead_lane``
+     - One lane is silent in every event.
+     - ``dead_lane``, ``dead_lane_small``
+   * - ``slipped_lane``
+     - One lane is one cycle late in every event, with frames mostly back to
+       back.
+     - ``slipped_lane``, ``slipped_lane_small``
+   * - ``lost_valid``
+     - In every other event one lane loses valid from a random tower slot
+       on, one for a single slot, and one from slot 1 or from the last
+       tower slot.
+     - ``lost_valid``, ``lost_valid_small``
+   * - ``bx_mismatch``
+     - In every other event one to five lanes carry a flipped BX ID, and
+       every sixth event has a lane with a bad header marker.
+     - ``bx_mismatch``, ``bx_mismatch_small``
+   * - ``bx_split``
+     - BX IDs 6 and 12 on the two halves of the lanes or on alternate lanes,
+       and three BX IDs on the lanes in turn. In every tenth event only half
+       the lanes send a header, so no frame may open.
+     - ``bx_split``, ``bx_split_small``
+   * - ``link_chaos``
+     - Half the events have one to four lane faults of a random kind:
+       silent, one cycle early or late, valid lost from a slot on or for one
+       to three slots, a bad header or trailer marker, a CRC flip or a
+       flipped BX ID bit. Frames are at least one cycle apart.
+     - ``link_chaos``, ``link_chaos_small``
+   * - ``counter_saturation``
+     - Empty events with one dead lane and one lane failing its CRC. The
+       65,540 events of the test take the per-lane counters past
+       saturation.
+     - ``counter_saturation_small``
+   * - ``l1a_readout``
+     - Random events, then L1As of the scenario at least 40 cycles apart
+       for two in three events past the first eight, well after their
+       frames left. One L1A in ten repeats an earlier BX ID and one in ten
+       asks for a BX ID above 3,563, which no frame carries. The DAQ is
+       ready in three cycles of four.
+     - ``l1a_readout``, ``l1a_readout_small``
+   * - ``gaps``
+     - Random gaps. A gap longer than two cycles holds junk words on four
+       lanes and a header on half the lanes. Every ninth frame starts in the
+       trailer slot of the one before, where it must not open, so it is lost
+       and the earlier trailers fail.
+     - ``gaps``, ``gaps_small``
+   * - ``thresholds``
+     - Every threshold is rewritten at a random slot of every event,
+       HT_THRESHOLD now and then with one byte strobe only. In every seventh
+       event CTRL.ENABLE is cleared for a few cycles near the trailer, which
+       drops the next frame when it covers its header.
+     - ``thresholds``, ``thresholds_small``
+   * - ``reset``
+     - A 4-cycle reset while one frame leaves and the next is in flight, a
+       30-cycle reset in an idle gap with a read in the first cycle after it
+       and L1As in and after it, and a one-cycle reset early in a frame.
+     - ``reset``, ``reset_small``
+   * - ``tables``
+     - Three rounds of random GAIN, TOWER_MASK, EG_ISO_LUT and TAU_ISO_LUT
+       contents, each loaded with CTRL.ENABLE clear and followed by a third
+       of the events.
+     - ``tables_reload``, ``tables_reload_small``
+   * - ``lane_enable``
+     - Three disabled lanes that misbehave (silent, BX ID flip, CRC flip),
+       then three enabled lanes of which two send the header, then no lane
+       enabled, so no frame opens, then every lane enabled.
+     - ``lane_enable``, ``lane_enable_small``
+   * - ``latency``
+     - Empty, random and fully saturated events in turn.
+     - ``latency``, ``latency_small``
+   * - ``registers``
+     - Reset values of every register and a few table words, writes and
+       reads at unmapped addresses and read-only registers, writes with
+       random byte strobes read back, STICKY W1C and CTRL byte strobes
+       around link errors, then four events. ``--events`` has no effect.
+     - ``registers``, ``registers_small``
+   * - ``readout``
+     - Random events on the node's crossings, with one crossing of the node
+       in four frame lengths left empty. After seven eighths of the events
+       the read-only readout counters are written and read, DERAND_OVERFLOW
+       is cleared by W1C and the counters by CNT_CLEAR, and the rest follow.
+       L1As come from the upstream model.
+     - ``readout_obedient``, ``readout_obedient_small``, ``readout_late``,
+       ``readout_late_small``, ``readout_long_stall``,
+       ``readout_long_stall_small``, ``readout_duplicates``,
+       ``readout_duplicates_small``, ``readout_too_old``,
+       ``readout_too_old_small``, ``readout_beyond_ring``,
+       ``readout_beyond_ring_small``, ``l1a_latency_500``,
+       ``gatesim_stimulus_small``
+   * - ``expiry``
+     - Frames, then a pause longer than the ring age of 8,448 cycles. L1As
+       for the last 20 frames fall 12 or 40 cycles before or after the age
+       limit. More frames follow, with L1As for some of the old BX IDs.
+     - ``readout_expiry``, ``readout_expiry_small``
+   * - ``orbit_wrap``
+     - Frames across the end of an orbit, with the wrap in the middle of the
+       run. The last frame of the orbit and the first of the next get an L1A
+       each after the trigger latency, and the upstream model sends the
+       rest. The scenario requires ``wrap``.
+     - ``orbit_wrap``, ``orbit_wrap_small``
+   * - ``readout_reset``
+     - A 5-cycle reset while a record is on the DAQ port and more wait. In
+       the first cycle after it an L1A arrives for an event from before the
+       reset and an APB write completes.
+     - ``readout_reset``, ``readout_reset_small``
+   * - ``counter_race``
+     - Counter reads aimed at their updates (section "Counter reads").
+     - ``counter_race``, ``counter_race_small``
+   * - ``hidden_slot``
+     - Frames that carry the BX ID of an older frame (section "Crossings and
+       L1As").
+     - ``hidden_slot``, ``hidden_slot_small``
+   * - ``bit_race``
+     - STICKY and STATUS reads aimed at their changes (section "STICKY and
+       STATUS reads").
+     - ``bit_race``, ``bit_race_small``
+   * - ``met``
+     - In turn random, full-occupancy and partly saturated events, three
+       adjacent saturated lanes or a fully saturated event, one to four lanes of
+       random raw values, and up to 40 random towers on a quiet background.
+     - ``met_accuracy``, ``met_accuracy_small``
+   * - ``met_symmetric``
+     - Three full lanes 120 degrees apart with every tower at the same EM
+       and hadronic value (511 in every other event), where the exact MET is
+       zero.
+     - ``met_symmetric``
+   * - ``isolation``
+     - A few clusters per event, spaced so that their windows never meet,
+       with ring energy in one quadrant. Some have a saturated centre,
+       neighbour or ring tower, and every third event leads with an
+       unsaturated core of ET 256 or more. Before each event the tables are
+       written one below, at or one above the isolation of the leading
+       cluster of each cell. The scenario requires ``isolation``.
+     - ``isolation``, ``isolation_small``
+
+Required outcomes
+-----------------
+
+``--require OUTCOME`` fails the run unless it reaches the outcome. It can be
+given more than once, and an unknown name fails the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - outcome
+     - the run fails unless
+   * - ``matched``, ``unmatched``, ``duplicate``, ``too_old``, ``overflow``
+     - at least one L1A has that outcome
+   * - ``busy``
+     - ``o_busy`` is high in at least one cycle
+   * - ``hidden``
+     - L1As meet an older slot hidden by a newer frame with their BX ID, also
+       in the cycle before the hiding and in its first cycle
+   * - ``wrap``
+     - L1As are matched for crossings less than a ring age before and after
+       the start of the same orbit
+   * - ``races``
+     - every counter meets its updates at least 20 times in each race class,
+       and an increment meets a CNT_CLEAR (section "Counter reads")
+   * - ``bit_races``
+     - every STICKY cause and both edges of every STATUS bit meet a read in
+       each race class, and W1C writes complete around the sets of every
+       cause (section "STICKY and STATUS reads")
+   * - ``isolation_split``
+     - isolated and non-isolated clusters occur for both kinds
+   * - ``isolation_share``
+     - each outcome makes up at least 30 % of the clusters of each kind
+   * - ``isolation``
+     - as ``isolation_split``, and clusters of both kinds lie at their table
+       entry and one above it, also at ET 256 or more
+
+Crossings and L1As
+------------------
+
+The harness counts bunch crossings of 11 cycles from cycle 0, and every
+frame is sent for one of the node's own crossings: every sixth crossing at
+64 x 72 and every second at 16 x 24, on a phase chosen by the seed. The
+``orbit_wrap`` scenario starts the count late in an orbit. A frame's BX ID
+is its crossing number modulo 3,564. Idle cycles between frames move the
+following frames to later crossings. Back-to-back frames at 16 x 24 take 18
+cycles, against 22 for two crossings, so they run ahead of the count until a
+gap lets it catch up.
+
+The upstream trigger model sends at most one L1A per crossing, in a fixed
+cycle of the crossing, for the crossing one trigger latency earlier. It
+sends L1As for the crossings of every node, not only this one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - upstream behaviour
+   * - ``--l1a-latency``
+     - trigger latency in crossings (300)
+   * - ``--l1a-rate 1/N``
+     - L1A probability per crossing
+   * - ``--l1a-own-rate 1/N``
+     - the same for crossings of this node's events, ``--l1a-rate`` when not
+       given
+   * - ``--l1a-repeat 1/N``
+     - probability of repeating a recent L1A
+   * - ``--busy-reaction``
+     - crossings in which L1As still come after ``o_busy`` rises (2). Then
+       none come until ``o_busy`` falls, and those held back are counted.
+   * - ``--daq-stall P``
+     - probability that TREADY is low in a cycle
+   * - ``--daq-stall-burst``
+     - TREADY low for bursts of this many cycles
+
+L1As that a scenario schedules itself keep their cycles, and the upstream
+sends none within a crossing of them. When the busy reaction is no longer
+than BUSY_THRESHOLD, a derandomizer overflow fails the run.
+
+Each L1A is judged twice, by BX ID as the design does and by the crossing it
+asks for, and both must find the same frame. The run fails unless the
+matches equal the L1As for the node's own events less duplicates, too-old
+L1As (refused, expired or rewritten slots) and overflows. Every matched L1A
+must have its record by the end of the run.
+
+The ``hidden_slot`` scenario sends frames on every crossing of the node, so
+the oldest slots have not yet expired at 64 x 72. About one frame in five
+after the first 16 carries the BX ID of a frame 1 to 8, 9 to 119 or 120 to
+128 frames older, so the newer frame hides the older slot once its last beat
+has left. One in five of those has a BX split with the shared BX ID as
+reference. An L1A for the shared BX ID falls well before, one cycle before,
+in the cycle of, one or two cycles after, or well after the newer frame's
+last beat. The older frame is sometimes accepted before that, and the newer
+one is sometimes asked for again later. Other frames get an L1A now and
+then, and an L1A within a crossing of an earlier one is dropped. For an L1A with a shared BX ID the crossing asked for is
+not known, so it is judged by BX ID alone and left out of the count of
+matches by crossing.
+
+Counter reads
+-------------
+
+Every counter read is judged with its sample cycle. An increment is seen
+from the delay after its cause that the interface specification gives for
+each counter and cause (interface specification, section "Counter
+updates"). The causes are the L1A, a cycle with ``o_busy`` high, the last
+word of a record, slot 0 of a frame, and the slot of a header, lost-valid or
+trailer fault. A read that differs fails and names the increment nearest
+its sample cycle.
+
+An update made at the end of cycle ``u`` meets a read in one of three race
+classes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - race class
+     - read set up in cycle
+   * - end of the setup cycle
+     - ``u``
+   * - end of the sample cycle
+     - ``u - 1``
+   * - wait states
+     - ``u - 2`` or ``u - 3``
+
+For every counter that a read met while it counted, a run prints how many
+updates fell in each class, and how many increments met a CNT_CLEAR in
+their cycle.
+
+The ``counter_race`` scenario reads the counters back to back while they
+count. Frames come on the node's crossings with header faults or lost valid
+on two lanes and trailer faults on two others, and CNT_CLEAR is written now
+and then. The scenario sends L1As of its own, whose outcome (matched,
+unmatched, duplicate, too old or overflow) it knows from the frames it sent
+and the harness's derandomizer model. Each read is aimed at the race class
+met least often so far for its counter. Other reads of the L1A counters are
+aimed at whatever L1A the upstream sends, and the rest fill the gaps. With
+``--require races`` the run fails unless every class of every counter is met
+at least 20 times, the header error from lost valid among them at the end
+of the setup and sample cycles, and an increment meets a CNT_CLEAR.
+
+STICKY and STATUS reads
+-----------------------
+
+STICKY and STATUS reads are judged in the same way, with the delays of the
+interface specification (section "Status and sticky updates").
+
+The ``bit_race`` scenario sends frames on the node's crossings, three in
+four with a BX split, a lane that loses valid for one tower slot, or a
+trailer error. An idle crossing now and then lets FRAME_OPEN fall and rise
+at both grids. The upstream sends L1As against a stalling DAQ sink, so the
+derandomizer overflows, and with BUSY_THRESHOLD at 11 ``o_busy`` is high
+while any record waits. APB transfers are aimed at the first cycle that sees
+a change:
+
+* a STICKY read after a W1C of every bit,
+* a W1C write, now and then of some bits only or without byte 0, and a read
+  after it,
+* a STATUS read.
+
+A read samples in the aimed cycle or one to three cycles before it, now and
+then one cycle earlier or later. A W1C completes in the cycle before the
+set, in its cycle or in the cycle after. STATUS reads fill the time up to
+each aim, so they also meet the falls of ``o_busy``, which no aim can
+foresee. Halfway through the run a reset in the middle of a frame cuts the
+wait states of a STICKY read, and both registers are read after it.
+
+With ``--require bit_races`` the run fails unless every STICKY cause and
+both edges of every STATUS bit meet a read at the end of the setup cycle, at
+the end of the sample cycle and in the wait states, and a W1C completes in
+the cycle before, in and after a set of every cause.
+
+Isolation tables of the random scenario
+---------------------------------------
+
+Every isolation table entry resets to 0xFFFF, which isolates every cluster.
+The random scenario therefore writes its own isolation tables, with
+CTRL.ENABLE clear, before its first event. Each cell gets the median
+isolation of the clusters of that cell over 32 sample events, and a cell
+with fewer than five clusters gets the median of its kind. The limit is
+kept below 0xFFFF. The sample events come from a generator of their own
+with the run's pile-up and occupancy, so the run sends the same events as
+with the reset tables. A table given with ``--reg`` is kept as given. A
+run of 20 events or more fails unless isolated and non-isolated clusters
+both occur for each kind whose table it wrote.
+
+Table files
+-----------
+
+Whole tables are loaded with ``--reg TABLE=FILE``. Those in ``luts/`` are
+written for the 64 x 72 grid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - table
+     - words
+     - content
+   * - ``luts/iso.hex``
+     - EG_ISO_LUT
+     - 128
+     - e/gamma isolation limits, eta bin ``r`` and ET bin ``b`` in word
+       ``16r + b``
+   * - ``luts/tau_iso.hex``
+     - TAU_ISO_LUT
+     - 128
+     - tau isolation limits, same order
+   * - ``luts/gain.hex``
+     - GAIN
+     - 64
+     - ring ``e`` in word ``e``, EM gain in bits 11:0, hadronic gain in
+       bits 27:16, 10 fractional bits
+   * - ``luts/tower_mask.hex``
+     - TOWER_MASK
+     - 144
+     - lane ``l`` in words ``2l`` (eta 31 to 0) and ``2l + 1`` (eta 63 to
+       32), no tower masked
+
+A table file holds hexadecimal words of up to eight digits, without a
+``0x`` prefix, separated by spaces or line breaks. A ``#`` starts a comment
+that runs to the end of the line. Word ``i`` is written to the table's base
+address plus ``4i``, so the words follow the register map. A file with fewer
+words than the table is refused. Words beyond the table are ignored with a
+note, so the 16 x 24 build takes the first 16 gains, the masks of lanes 0 to
+23 and every isolation word.
+
+The four files are generated by ``python3 luts/make_luts.py``, which says so
+in their first lines. The isolation limit of eta bin ``r`` and ET bin ``b``,
+in 0.5 GeV steps, is ``round(n * (a + 0.8 * |x|) + 4b)``, where:
+
+* ``n`` is the number of towers around the core, 40 for e/gamma and 72 for
+  tau,
+* ``x = (r + 0.5) / 4 - 1`` is the centre of the eta bin on a scale from -1
+  to 1,
+* ``a`` is 2.0 for e/gamma and 1.9 for tau.
+
+The allowance grows towards the eta edges, where the generator puts more
+pile-up. The gains are an example profile, not a calibration, with
+1.0 + 0.1 x² for EM and 1.15 + 0.25 x² for hadronic, where ``x`` is the
+ring centre on the same scale. With the reset gains, ``luts/iso.hex``
+isolates 1,609 of the 2,400 e/gamma clusters of the ``user_iso_lut`` test.
+
+The test inputs in ``dv/tests/cases/`` use the same format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - files
+     - tests
+   * - ``gain.hex``, ``tower_mask.hex``, ``eg_iso_lut.hex``,
+       ``tau_iso_lut.hex``
+     - ``tables_files``, ``tables_files_small``, and the gains and tower
+       masks of ``gatesim_stimulus_small``
+   * - ``gain_mixed.hex``, ``eg_iso_lut_mixed.hex``,
+       ``tau_iso_lut_mixed.hex`` with ``tower_mask.hex``
+     - ``tables_mixed``
+   * - ``gain_mixed.hex``, ``eg_iso_lut_mixed_small.hex``,
+       ``tau_iso_lut_mixed_small.hex`` with ``tower_mask.hex``
+     - ``tables_mixed_small``
+
+The mixed tables (``*_mixed*.hex``) are generated by
+``python3 dv/tests/cases/make_tables.py`` for the random scenario at pile-up
+140, with separate isolation tables for 16 x 24, whose eta edges cut the
+isolation windows. With them the ``tables_mixed`` tests of ``make test``
+(``--require isolation_share``) isolated 1,561 of 3,200 e/gamma and 1,601 of
+3,200 tau clusters at 64 x 72, and 3,394 of 6,730 and 3,199 of 6,296 at
+16 x 24.
+
+Coverage
+--------
+
+``make coverage`` runs at 16 x 24 in CI. A run at 64 x 72
+(``make coverage COV_GRIDS=full COV_DIR=build/coverage_full``) adds about 15
+minutes, so it runs outside CI. It misses one cover point (two events in the
+event-info queue), which only occurs at 16 x 24, and one more branch, which
+only 16 x 24 tests reach. Both grids together (``COV_GRIDS="small full"``)
+hit every cover point.
+
+Formal proofs
+-------------
+
+``make formal`` runs the proofs with SymbiYosys, each with smtbmc (yices or
+bitwuzla) or abc pdr, two at a time, and fails on any result but a pass. ``make
+formal-sva`` runs each property as SVA in Verilator. The readout proofs run
+zvj_readout at 4 slots, 2 derandomizer entries, an expiry of 44 cycles and 2
+refused slots. They follow one L1A and one frame chosen by the solver and
+use four BX IDs, and the busy-reaction invariants cover a reaction of up to
+19 cycles. The design notes describe the readout proofs in full (design
+notes, section "Readout proofs").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - proof
+     - what it shows
+     - depth
+   * - ``sort_topk.control``
+     - the hold register is loaded at the fixed cycle with the right tag and
+       is stable otherwise (15 lanes, top 12)
+     - unbounded (pdr)
+   * - ``sort_topk.n3k2``, ``sort_topk.n4k3``
+     - the held list is exactly the top k in key order, with nothing lost or
+       duplicated, for every event (3 lanes top 2, 4 lanes top 3). Invariants
+       tie the tags of the running lists to the event stream.
+     - unbounded (k-induction, depth 12)
+   * - ``sort_topk.cover``
+     - a chosen object kept in the last place of the list, a present object
+       dropped, and the load of a third event (3 lanes, top 2)
+     - cover to 22
+   * - ``readout.control``
+     - outcome pulses and DERAND_OVERFLOW equal the model for every L1A (an
+       L1A without room is an overflow, no other is dropped), no word
+       without an owed record, the tracked record owed until sent, the first
+       word within 24 cycles of an idle stream, AXI4-Stream hold and TLAST,
+       busy and BUSY_CYCLES, and no overflow with a threshold of 1 or more
+       and a 16-cycle busy reaction
+     - unbounded (k-induction, depth 24)
+   * - ``readout.content``
+     - every word of the tracked record on dense frames (word 0 with the
+       header fields and L1A count, then the 20 words of its frame) and its
+       hold while TREADY is low. It takes the checks that
+       ``readout.control`` proves as assumptions, so the two together show
+       exactly one record per matched L1A, equal to its slot's frame, in
+       match order, and none without a match.
+     - unbounded (k-induction, depth 1)
+   * - ``readout.cover``
+     - tracked record sent, overflow, duplicate, too old, expired slot, and
+       a record sent with the derandomizer full
+     - cover to 60
+
+In the CI run of revision 8298cb8 the longest proofs were
+``sort_topk.n4k3`` (87 seconds) and ``readout.content`` (83 seconds).

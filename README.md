@@ -47,8 +47,8 @@ ASAP7 reference flow) and one synchronous active-low reset.
   header (`sw/zvj_regs.h`).
 
 The interface is specified in `doc/interface.rst`, the algorithms and the
-latency budget in `doc/design.rst`, and the review findings with their tests
-in `doc/design_review.rst`.
+latency budget in `doc/design.rst`, the testbench in `doc/verification.rst`,
+and the review findings with their tests in `doc/design_review.rst`.
 
 ## Running
 
@@ -72,111 +72,14 @@ After `make test` the harness can be run by hand:
 ./build/zvj_sim --events 500 --occupancy full --latency-histogram
 ./build/zvj_sim --reg JET_SEED=10 --reg EG_ISO_LUT=luts/iso.hex --events 300 --compare
 ./build/zvj_sim --l1a-rate 1/40 --daq-stall 0.3 --events 5000
-./build/zvj_sim --scenario crc_error --events 40 --compare
 ```
 
-Every run checks the latency, the frame format, the DAQ records against the
-frames sent and the L1A bookkeeping. With `--compare` every frame is also
-compared with the reference model and MET and MHT with double precision.
-`./build/zvj_sim --help` lists the options and scenarios.
-
-The harness counts bunch crossings of 11 cycles from cycle 0 (the
-`orbit_wrap` scenario starts that count late in an orbit) and sends every
-frame for one of the node's own crossings, every sixth at 64 x 72 and every
-second at 16 x 24, on a phase chosen by the seed. A frame's BX ID is its
-crossing number modulo 3,564, and idle cycles between frames move the
-following frames to later crossings. Back-to-back frames at 16 x 24 take 18
-cycles against 22 for two crossings, so they run ahead of the count until a
-gap lets it catch up. The upstream trigger model sends L1As for the
-crossings of every node. Each L1A is judged twice, by BX ID as the design
-does and by the crossing it asks for, and the run fails unless the matches
-equal the L1As for the node's own events less duplicates, too-old L1As
-(refused, expired or rewritten slots) and overflows.
-
-The `hidden_slot` scenario sends some frames with the BX ID of a frame up
-to 128 frames older, so the newer frame hides the older slot. For an L1A
-with such a BX ID the crossing asked for is not known, so it is judged by
-BX ID alone and left out of the count of matches by crossing.
-
-Every counter read is judged with its sample cycle. An increment is seen
-from the delay after its cause that the interface specification gives for
-each counter and cause (section "Counter updates"). The causes are the L1A,
-the cycle with `o_busy` high, the last word of a record, slot 0 of a frame,
-and the slot of a header, lost-valid or trailer fault. A read that differs
-fails and names the increment nearest its sample cycle. A run prints, for
-every counter that a read met while it counted, how many updates fell at
-the end of the setup cycle, at the end of the sample cycle and in the wait
-states of a read, and how many increments met a CNT_CLEAR in their cycle.
-The `counter_race` scenario reads the counters back to back while they
-count, with header faults or lost valid on two lanes and trailer faults on
-two others. It sends L1As of its own whose outcome (matched, unmatched,
-duplicate, too old or overflow) it knows from the frames it sent and the
-harness's derandomizer model, and it aims each read at the race class that
-has been met least often for that counter. With `--require races` it fails
-unless every class of every counter is met at least 20 times, the lost-valid
-header error among them, and an increment meets a CNT_CLEAR.
-
-STICKY and STATUS reads are judged the same way, with the delays of the
-interface specification (section "Status and sticky updates"). The
-`bit_race` scenario sends frames with BX splits, lost valid and trailer
-errors and L1As against a stalling DAQ sink, and aims STICKY reads, W1C
-writes and STATUS reads at the cycles where a bit changes. With
-`--require bit_races` it fails unless every STICKY cause and both edges of
-every STATUS bit meet a read at the end of the setup cycle, at the end of
-the sample cycle and in the wait states, and a W1C completes in the cycle
-before, in and after a set of every cause.
-
-Every isolation table entry resets to 0xFFFF, which isolates every cluster.
-The random scenario therefore writes its own isolation tables, with
-CTRL.ENABLE clear, before its first event. Each cell gets the median
-isolation of the clusters of that cell over 32 sample events, drawn from a
-generator of their own with the run's pile-up and occupancy, so the events
-of the run are the same as with the reset tables. A table given with `--reg`
-is kept as given. A random run of 20 events or more fails unless isolated
-and non-isolated clusters both occur for each kind whose table it wrote.
-
-`dv/tests/tests.txt` lists every top-level test with its arguments, the
-lines above among them. `dv/tests/known_issues.txt` lists tests and field
-groups that are known to fail. Those are reported and do not fail the run.
-
-## Tables
-
-The tables loaded with `--reg TABLE=FILE` are kept in `luts/`, written for
-the 64 x 72 grid.
-
-| file | table | words | content |
-| --- | --- | --- | --- |
-| `luts/iso.hex` | EG_ISO_LUT | 128 | e/gamma isolation limits, eta bin `r` and ET bin `b` in word `16r + b` |
-| `luts/tau_iso.hex` | TAU_ISO_LUT | 128 | tau isolation limits, same order |
-| `luts/gain.hex` | GAIN | 64 | ring `e` in word `e`, EM gain in bits 11:0, hadronic gain in bits 27:16, 10 fractional bits |
-| `luts/tower_mask.hex` | TOWER_MASK | 144 | lane `l` in words `2l` (eta 31 to 0) and `2l + 1` (eta 63 to 32), no tower masked |
-
-A table file holds hexadecimal words of up to eight digits, without a `0x`
-prefix, separated by spaces or line breaks. A `#` starts a comment that runs
-to the end of the line. Word `i` is written to the table's base address plus
-`4i`, so the words follow the register map. A file with fewer words than the
-table is refused. Words beyond the table are ignored with a note, so the
-16 x 24 build takes the first 16 gains, the masks of lanes 0 to 23 and every
-isolation word.
-
-The four files are generated by `python3 luts/make_luts.py`, which says so
-in their first lines. The isolation limit of eta bin `r` and ET bin `b`, in
-0.5 GeV steps, is `round(n * (a + 0.8 * |x|) + 4b)`, with `n` the towers
-around the core (40 for e/gamma, 72 for tau), `x = (r + 0.5) / 4 - 1` the
-centre of the eta bin on a scale from -1 to 1, and `a` 2.0 for e/gamma and
-1.9 for tau. The allowance grows towards the eta edges, where the generator
-puts more pile-up. The gains are an example profile and not a calibration:
-1.0 + 0.1 x² for EM and 1.15 + 0.25 x² for hadronic, with `x` the ring
-centre on the same scale. With the reset gains, `luts/iso.hex` isolates
-1,609 of the 2,400 e/gamma clusters of the third command line above.
-
-The test inputs in `dv/tests/cases/` use the same format. The mixed tables
-(`*_mixed*.hex`) are generated by `python3 dv/tests/cases/make_tables.py`
-for the random scenario at pile-up 140, with separate isolation tables for
-16 x 24, whose eta edges cut the isolation windows. With them the
-`tables_mixed` tests of `make test` (`--require isolation_share`, at least 30 % of each
-outcome for each kind) isolated 1,561 of 3,200 e/gamma and 1,601 of 3,200
-tau clusters at 64 x 72, and 3,394 of 6,730 and 3,199 of 6,296 at 16 x 24.
+Every run checks the latency, the framing, the DAQ records and the L1A
+bookkeeping, and `--compare` adds a bit-for-bit comparison with the reference
+model. `./build/zvj_sim --help` lists the options. The scenarios, the
+`--require` outcomes and the table files in `luts/` are described in the
+verification notes (sections "Scenarios", "Required outcomes" and "Table
+files").
 
 ## Synthesis, layout and gate-level runs
 
@@ -251,33 +154,9 @@ tests pass. The other figures name their revision.
 | 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow |
 | MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.068 GeV (1.750 GeV against 1.682 GeV, `readout_too_old_small`), so every event is at least 0.185 GeV inside the limit. MHT stays inside the same limit |
 | line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,778), 100.0 % of branches (515), 32 of 32 cover points hit |
-| sorter and readout properties | `make formal` | see below |
+| line and branch coverage at least 90 %, 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full`, outside CI, revision 5024039 | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") |
+| sorter and readout properties | `make formal` | all seven proofs pass, five of them unbounded (verification notes, section "Formal proofs") |
 | mutants | `make mutants` | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.tsv`). Three rows whose lines left their files (m02, m15, m27) were replaced by m31 to m33 |
-
-Coverage at 64 x 72 runs outside CI, because it adds about 15 minutes
-(`make coverage COV_GRIDS=full COV_DIR=build/coverage_full`, revision
-5024039): 99.9 % of lines, 99.6 % of branches and 31 of 32 cover points.
-The missed cover point (two events in the event-info queue) only occurs at
-16 x 24, and the extra missed branch is reached only by 16 x 24 tests. Both
-grids together (`COV_GRIDS="small full"`) hit every cover point.
-
-Formal proofs (`make formal`, SymbiYosys, smtbmc with bitwuzla and abc pdr),
-each property also run as SVA in Verilator by `make formal-sva`. The readout
-proofs run zvj_readout at 4 slots, 2 derandomizer entries, an expiry of 44
-cycles and 2 refused slots, and follow one L1A and one frame chosen by the
-solver. They use four BX IDs, and the busy-reaction invariants cover a
-reaction of up to 19 cycles.
-
-| proof | what it shows | depth |
-| --- | --- | --- |
-| `sort_topk.control` | hold register loaded at the fixed cycle with the right tag, stable otherwise (15 lanes, top 12) | unbounded (pdr) |
-| `sort_topk.n3k2`, `n4k3` | the held list is exactly the top k in key order, nothing lost or duplicated, for every event (3 lanes top 2, 4 lanes top 3), with invariants tying the tags of the running lists to the event stream | unbounded (k-induction, depth 12) |
-| `readout.control` | outcome pulses and DERAND_OVERFLOW equal the model for every L1A (an L1A without room is an overflow, no other is dropped), no word without an owed record, the tracked record owed until sent, first word within 24 cycles of an idle stream, AXI4-Stream hold and TLAST, busy and BUSY_CYCLES, no overflow with a threshold of 1 or more and a 16-cycle busy reaction | unbounded (k-induction, depth 24) |
-| `readout.content` | every word of the tracked record on dense frames (word 0 with the header fields and L1A count, then the 20 words of its frame) and its hold while TREADY is low. It takes the checks that `readout.control` proves as assumptions, so the two together show exactly one record per matched L1A, equal to its slot's frame, in match order, and none without a match | unbounded (k-induction, depth 1) |
-| `readout.cover` | tracked record sent, overflow, duplicate, too old, expired slot, record sent with the derandomizer full | cover to 60 |
-
-In that run the longest proofs were `sort_topk.n4k3` (87 seconds) and
-`readout.content` (83 seconds), with two proofs at a time.
 
 `.ci/run` on a clean clone of revision 8298cb8 passed in 42 minutes on
 this machine while two layouts and the end of a whole-chip synthesis ran
