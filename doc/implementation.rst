@@ -1,0 +1,309 @@
+zvj implementation notes
+========================
+
+We synthesize the whole chip at 64 x 72 for ASAP7 and time it at 440 MHz
+(2,272 ps) at the slow corner, data pins only. The chip is far too large to
+route on our machines, so the layout goes unit by unit at 16 x 24 with the
+OpenROAD flow scripts. The 16 x 24 netlist of the whole chip also runs in the
+harness and, from X, in Icarus. None of these runs is part of CI.
+
+Flow
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - target
+     - what it does
+   * - ``make synth``
+     - synthesizes zvj_top at 64 x 72 and times it at the slow corner.
+       ``bash syn/synth.sh UNIT`` does one unit.
+   * - ``make pnr``
+     - lays out every run of ``syn/pnr_runs.txt`` in turn.
+       ``make pnr RUN=name`` lays out one of them.
+   * - ``make pnr-report``
+     - prints one table from the layout reports. It fails when a report, a
+       section of one or a line is missing or cannot be read, and when a run
+       has an unrouted net, a DRC violation or negative slack.
+   * - ``make gatesim``
+     - synthesizes zvj_top at 16 x 24 (``make gatesim-synth``) and runs the
+       netlist in the harness (``make gatesim-compare``) and, from X, in
+       Icarus (``make gatesim-reset``).
+
+Whole-chip synthesis
+--------------------
+
+``make synth`` ran on revision d72ea7f, whose RTL is that of revision
+3e820fb, in 1 hour 47 minutes and 5.5 GB on two cores beside two layouts.
+
+.. csv-table::
+   :header: unit, cells, worst setup slack (ps), worst path
+
+   zvj_link_rx, "35,064", "+1,455", slot counter into the event number
+   zvj_calib, "118,068", +948, gain multiply
+   zvj_jet, "187,665", "+1,021", column mask fan-out into the window maxima
+   zvj_eg_tau, "226,377", "+1,163", column mask fan-out into the window edge ET
+   zvj_sort, "412,922", "+1,325", network side bits of the jet top-k into its column register
+   zvj_sums, "174,420", +609, MHT vector fold into its term
+   zvj_frame_tx, "1,123", "+1,677", event-info queue head into the frame
+   zvj_readout, "31,442", "+1,241", TREADY into o_busy
+   zvj_regs, "64,637", "+1,314", PENABLE into the tower mask write
+   zvj_top glue, "3,389", ,
+   whole chip, "1,255,107 and 4 macros", +609,
+
+The memories map to three fakeram7_256x256 macros (object ring) and one
+fakeram7_64x256 (derandomizer). The timing check for loops, unclocked and
+unconstrained endpoints (``sta_check_setup.rpt``) was empty, and the
+synthesis log maps no latch.
+
+The ten kept instances with the most cells of their own level, children
+that synthesis flattened included, in the same run:
+
+.. csv-table::
+   :header: instance, cells
+
+   u_jet.u_window, "131,436"
+   u_eg_tau.u_window, "114,488"
+   u_calib, "109,535"
+   u_sums.u_mht_vector, "69,672"
+   u_eg_tau.u_iso, "60,299"
+   u_sums.u_met_vector, "58,083"
+   u_regs, "53,602"
+   u_eg_tau.u_strip, "51,436"
+   u_sort/u_tau_topk/u_net, "51,111"
+   u_sort/u_eg_topk/u_net, "51,111"
+
+Units and cuts
+--------------
+
+The whole chip is about 1.28 million cells at 64 x 72 and 549,000 at
+16 x 24. About 60,000 ASAP7 cells take 18 GB to route, so the chip is far
+past what routes on these 24 GB machines. We therefore lay it out unit by
+unit at 16 x 24, and a unit past about 45,000 cells there is laid out by its
+submodules.
+
+One ``syn/config.mk`` and one ``syn/zvj.sdc`` serve every run, and the
+top, grid, parameters and cut of the run's line in ``syn/pnr_runs.txt`` pick
+the design. The cut column removes named submodule instances from a run
+during synthesis (``syn/cut.tcl``) and makes their ports ports of the run,
+so that a parent with a large child can be laid out without it. A path
+through a cut instance is then timed in pieces against the port budget, not
+end to end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 50 20
+
+   * - unit
+     - cells at 16 x 24
+     - layout runs (cells at 16 x 24)
+     - left outside runs
+   * - zvj_link_rx
+     - 15,912
+     - ``link_rx``
+     - none
+   * - zvj_calib
+     - 38,310
+     - ``calib``
+     - none
+   * - zvj_jet
+     - 65,929
+     - ``jet_strip`` (15,700), ``jet_window`` (43,800), ``jet_cand``
+       (3,147), ``jet_pileup`` (2,236)
+     - about 264 (column info, seed threshold)
+   * - zvj_eg_tau
+     - 78,891
+     - ``eg_tau_strip`` (17,300), ``eg_tau_window`` (37,500),
+       ``eg_tau_iso`` (23,013)
+     - 503 (column info, thresholds)
+   * - zvj_sums
+     - 62,724
+     - ``sums_select`` (2,524), ``cordic`` (11,200), ``met_vector``
+       (16,600), ``mht_vector`` (20,700), ``sums_store`` (1,849)
+     - about 345 (tag and kind beside the CORDIC, its input select)
+   * - zvj_frame_tx
+     - 1,302
+     - ``frame_tx``
+     - none
+   * - zvj_readout
+     - 30,900 and 4 macros
+     - ``readout``
+     - none
+   * - zvj_regs
+     - 41,067 before the pipelined read
+     - ``regs``
+     - none
+   * - zvj_sort
+     - 209,264
+     - ``sort_jet`` (40,237, without its network and compare matrices),
+       ``sort_jet_net`` (11,174), ``sort_jet_rank`` (14,210, serves all three
+       matrices), ``sort_clu`` (32,590, without its network, serves e/gamma
+       and tau), ``sort_clu_net`` (24,315)
+     - none (wiring only)
+
+Cell counts
+-----------
+
+The cells of the table above come from the synthesis step of the flow, with
+``ZVJ_RUN=name bash syn/synth.sh`` for one run and
+``ZVJ_GRID=small bash syn/synth.sh UNIT`` for a unit. A run synthesized
+alone can differ from the same module inside its unit. The jet network, for
+example, has 11,174 cells alone and 9,733 inside. The layout results count
+standard cells after routing, fillers excluded.
+
+Constraints
+-----------
+
+* Every input gets 20 % of the cycle at most and 10 % at least, and every
+  output 20 % at most and nothing at least. Both are taken from the clock
+  pin of one of the block's own flops, so that after clock tree synthesis a
+  port sees the same insertion delay as a neighbouring unit's flop would.
+* The clock uncertainty is 40 ps for setup and 10 ps for hold, where jitter
+  cancels. The input transition is 20 ps.
+* Hold is repaired with 10 ps to spare.
+* The reset is a false path until the clock tree is built, because it is
+  unbuffered before placement. ``syn/reset_timing.tcl`` removes that
+  exception before clock tree synthesis, so the reset is timed from then on.
+* Both corners, WC and BC, are timed at 2,272 ps.
+* Runs with many ports for their cells take a low utilisation, so that the
+  die edge holds every pin. ``eg_tau_iso`` enters both isolation tables as
+  4,096 ports.
+* ``sort_jet_rank`` has no flops, so its paths run from input to output
+  against a virtual clock.
+
+Layout results
+--------------
+
+The runs below were laid out with ``make pnr``, and their figures are
+those of ``make pnr-report``. Slacks are in ps, and cells are standard cells
+after routing, fillers excluded.
+
+.. csv-table::
+   :header: run, cells, area um2, util, routed nets, DRC, WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, result, revision
+
+   ``frame_tx``, "2,889", 333, 23 %, "3,590 of 3,590", 0, "+1,394.0 / 0", +49.6 / 0, "+1,589.0 / 0", +5.0 / 0, pass, 3812283
+   ``cordic``, "11,860", "1,599", 47 %, "11,215 of 11,215", 0, +803.3 / 0, +57.8 / 0, "+1,392.2 / 0", +15.8 / 0, pass, 142cd40
+   ``link_rx``, "18,981", "3,263", 50 %, "18,394 of 18,394", 0, +838.7 / 0, +45.8 / 0, "+1,373.7 / 0", +15.7 / 0, pass, 77ee2cc
+   ``jet_strip``, "19,105", "2,626", 50 %, "18,440 of 18,440", 0, "+1,029.3 / 0", +75.1 / 0, "+1,688.4 / 0", +16.1 / 0, pass, 96e0716
+   ``eg_tau_strip``, "20,358", "3,205", 49 %, "19,641 of 19,641", 0, "+1,230.6 / 0", +46.8 / 0, "+1,687.5 / 0", +15.7 / 0, pass, b5b5e8f
+   ``met_vector``, "20,267", "2,608", 46 %, "19,453 of 19,453", 0, +633.0 / 0, +55.0 / 0, "+1,198.5 / 0", +22.8 / 0, pass, 0397bee
+   ``jet_cand``, "5,031", "1,018", 42 %, "5,108 of 5,108", 0, "+1,012.0 / 0", +43.1 / 0, "+1,427.6 / 0", +12.9 / 0, pass, 6589131
+   ``jet_pileup``, "2,430", 311, 47 %, "2,213 of 2,213", 0, +760.5 / 0, +82.8 / 0, "+1,313.7 / 0", +31.3 / 0, pass, 6589131
+   ``sums_select``, "3,932", 522, 31 %, "4,007 of 4,007", 0, +849.6 / 0, +109.4 / 0, "+1,360.2 / 0", +46.9 / 0, pass, 6589131
+   ``sums_store``, "2,248", 321, 49 %, "2,091 of 2,091", 0, "+1,179.0 / 0", +83.8 / 0, "+1,494.8 / 0", +36.1 / 0, pass, 806a5aa
+   ``sort_jet_net``, "11,924", "1,797", 47 %, "11,431 of 11,431", 0, +852.2 / 0, +49.9 / 0, "+1,337.5 / 0", +18.3 / 0, pass, 69048af
+   ``sort_jet_rank``, "14,896", "1,634", 46 %, "14,951 of 14,951", 0, +426.5 / 0, +361.9 / 0, +905.8 / 0, +288.1 / 0, pass, d72ea7f
+   ``sort_clu_net``, "23,859", "3,608", 47 %, "23,105 of 23,105", 0, "+1,003.5 / 0", +43.0 / 0, "+1,428.0 / 0", +16.0 / 0, pass, 69048af
+   ``mht_vector``, "27,728", "3,580", 46 %, "26,866 of 26,866", 0, +286.9 / 0, +54.0 / 0, "+1,028.3 / 0", +21.5 / 0, pass, 269dfb1
+
+``frame_tx`` ran without a hold margin, and ``cordic`` and ``jet_strip``
+with a hold uncertainty of 40 ps and a 20 ps margin. Both are stricter than
+the SDC now in use, and the RTL of those units has not changed since. The
+RTL of every run above is that of revision 3e820fb.
+
+``eg_tau_iso`` did not finish (section "Run log"), and the other runs of
+``syn/pnr_runs.txt`` have not been made, so ``make pnr-report`` fails.
+
+Run log
+-------
+
+Run times and peak memory of the passing runs:
+
+* ``cordic`` took 23 minutes and 4.3 GB on four cores.
+* ``link_rx`` and ``jet_strip`` took about 95 minutes and 6.6 GB on three
+  cores under a heavy load.
+* ``eg_tau_strip`` and ``met_vector`` took 56 and 52 minutes and 6.9 and
+  6.3 GB.
+* The four small runs took 14 to 29 minutes and at most 2.7 GB on two cores
+  each.
+* ``sort_jet_net`` and ``sort_jet_rank`` took 43 and 50 minutes and 4.6 and
+  3.0 GB on three cores.
+* ``sort_clu_net`` took 93 minutes and 8.3 GB, and ``mht_vector`` 48
+  minutes and 8.7 GB on five cores.
+
+The earlier ``link_rx`` attempts missed hold at BC or stopped at the flow's
+limit of hold buffers, because inputs were timed against the ideal clock
+edge and hold carried the 40 ps of jitter. Both were changed in
+``syn/zvj.sdc`` before the passing run.
+
+Both attempts at ``eg_tau_iso`` were killed by the out-of-memory killer in
+the first pass of detailed routing, each beside another layout on this 23 GB
+machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - utilisation
+     - revision
+     - memory when killed
+   * - 5 %
+     - d72ea7f
+     - 14.3 GB
+   * - 9 %
+     - 8298cb8
+     - 16.9 GB, after a fifth of the pass
+
+The best figures are from the second attempt after global routing, with
+32,276 instances, setup slack +753.8 ps and hold slack +10.2 ps at WC, and
+no negative TNS.
+
+Gate-level runs
+---------------
+
+``make gatesim`` uses the 16 x 24 netlist of zvj_top
+(``make gatesim-synth``). The netlist was synthesized on revision 6d00462,
+with 533,277 cells, 4 of them RAM macros, in 46 minutes and 2.5 GB. The
+RTL, the flow configuration, the SDC and the synthesis script had not
+changed by revision 3e820fb, so it is the netlist of that RTL. The runs
+below were made on revision af63cd0.
+
+``make gatesim-compare`` runs the harness on the netlist with the
+platform's combinational cell models, the RAM macro models and the plain
+flop of ``dv/gatesim/zvj_gate_flop.v``. A whole-netlist Verilator build
+holds about 5 GB before it starts code generation and did not finish in 30
+minutes. ``dv/gatesim/split_netlist.py`` therefore writes one file per
+module, and every module of 20,000 cells or more is built alone as a
+Verilator library, two at a time. The build took 21 minutes and 2.1 GB
+under load, of which 7.5 minutes for the top and the harness.
+
+The test is the RTL test ``gatesim_stimulus_small``, the ``readout``
+scenario with 40 events and an L1A in every crossing, with the gains and
+tower masks of ``dv/tests/cases/``, the isolation tables of ``luts/``,
+BUSY_THRESHOLD at 4 and a DAQ that stalls in half of the cycles. The target
+fails with fewer than 20 events that have jets, both cluster kinds and
+nonzero sums, without a record, when ``o_busy`` never rises at the port, or
+when a cluster kind lacks isolated or non-isolated clusters. On the
+netlist every event and record matched the model in 16 seconds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - result
+   * - events with jets, both cluster kinds and nonzero sums
+     - 40
+   * - L1As
+     - 380, 17 of them withheld while ``o_busy`` was high
+   * - records
+     - 33
+   * - ``o_busy``
+     - rose 6 times, high in 377 cycles
+   * - e/gamma clusters
+     - 125 isolated, 195 not isolated
+   * - tau clusters
+     - 82 isolated, 238 not isolated
+
+The earlier stimulus (``--daq-stall 0.3``, reset tables) also passed on this
+netlist.
+
+``make gatesim-reset`` starts the netlist from X in Icarus with the
+platform's cell models and no initial value anywhere. It holds reset for 8
+cycles in one run and for 1 cycle in another, and then checks
+``o_gt_valid``, ``o_gt_first``, ``o_gt_last``, ``o_daq_tvalid``,
+``o_daq_tlast``, ``o_busy``, ``o_pready`` and ``o_pslverr`` in each of the
+next 400 cycles. Both runs pass with all eight outputs known in all 400
+cycles. The Icarus compile took 1.7 minutes and 5.7 GB, and each run about 3
+minutes and 2.0 GB. An earlier netlist (revision 96e0716) failed on
+``o_pslverr`` until the first register read completed, because the read
+error flop had no reset.
