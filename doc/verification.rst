@@ -231,8 +231,9 @@ the node's crossings.
      - ``bit_race``, ``bit_race_small``
    * - ``met``
      - In turn random, full-occupancy and partly saturated events, three
-       adjacent saturated lanes or a fully saturated event, one to four lanes of
-       random raw values, and up to 40 random towers on a quiet background.
+       adjacent saturated lanes or a fully saturated event, one to four
+       lanes of random raw values, and up to 40 random towers on a quiet
+       background.
      - ``met_accuracy``, ``met_accuracy_small``
    * - ``met_symmetric``
      - Three full lanes 120 degrees apart with every tower at the same EM
@@ -342,9 +343,9 @@ reference. An L1A for the shared BX ID falls well before, one cycle before,
 in the cycle of, one or two cycles after, or well after the newer frame's
 last beat. The older frame is sometimes accepted before that, and the newer
 one is sometimes asked for again later. Other frames get an L1A now and
-then, and an L1A within a crossing of an earlier one is dropped. For an L1A with a shared BX ID the crossing asked for is
-not known, so it is judged by BX ID alone and left out of the count of
-matches by crossing.
+then, and an L1A within a crossing of an earlier one is dropped. For an L1A
+with a shared BX ID the crossing asked for is not known, so it is judged by
+BX ID alone and left out of the count of matches by crossing.
 
 Counter reads
 -------------
