@@ -46,25 +46,22 @@ ASAP7 reference flow) and one synchronous active-low reset.
 - APB4 register block with zero-wait writes and two-wait reads, and a C
   header (`sw/zvj_regs.h`).
 
-The interface is specified in `doc/interface.rst`, the algorithms and the
-latency budget in `doc/design.rst`, the testbench in `doc/verification.rst`,
-synthesis and layout in `doc/implementation.rst`, and the review findings
-with their tests in `doc/design_review.rst`.
+The documents are in `doc/`:
+
+- `doc/interface.rst`, the interface specification (ports, frames, registers)
+- `doc/design.rst`, the design notes (algorithms, latency budget)
+- `doc/verification.rst`, the verification notes (testbench, scenarios, table files, proofs)
+- `doc/implementation.rst`, the implementation notes (synthesis, layout, gate-level runs)
+- `doc/design_review.rst`, the review findings with their tests
 
 ## Running
 
-The test command, which CI runs through `.ci/run`:
-
-```
-make ci
-```
-
-It runs `make lint` (Verilator `-Wall` and slang on the full, reduced and
-macro builds), `make elab` (Yosys: no latch, loop, undriven or multiply
-driven net), `make test` (reference model self-check, unit testbenches, all
-top-level tests, register header check), `make coverage`, `make formal`
-(SymbiYosys), `make formal-sva` (the same properties as SVA in Verilator)
-and `make mutants`.
+CI runs `make ci` through `.ci/run`. It runs `make lint` (Verilator `-Wall`
+and slang on the full, reduced and macro builds), `make elab` (Yosys, no
+latch, loop, undriven or multiply driven net), `make test` (reference model
+self-check, unit testbenches, all top-level tests, register header check),
+`make coverage`, `make formal` (SymbiYosys), `make formal-sva` (the same
+properties as SVA in Verilator) and `make mutants`.
 
 After `make test` the harness can be run by hand:
 
@@ -77,55 +74,45 @@ After `make test` the harness can be run by hand:
 
 Every run checks the latency, the framing, the DAQ records and the L1A
 bookkeeping, and `--compare` adds a bit-for-bit comparison with the reference
-model. `./build/zvj_sim --help` lists the options. The scenarios, the
-`--require` outcomes and the table files in `luts/` are described in the
-verification notes (sections "Scenarios", "Required outcomes" and "Table
-files").
+model. `./build/zvj_sim --help` lists the options. The scenarios, the `--require` outcomes
+and the table files in `luts/` are described in the verification notes
+(sections "Scenarios", "Required outcomes" and "Table files").
 
 Synthesis, layout and gate-level runs (`make synth`, `make pnr`,
-`make pnr-report`, `make gatesim`) run outside CI. The flow, the layout
-units and the constraints are described in the implementation notes
-(sections "Flow", "Units and cuts" and "Constraints").
+`make pnr-report`, `make gatesim`) run outside CI, as described in the
+implementation notes (section "Flow").
 
 ## Measured results
 
-Simulation, coverage, formal and mutant figures are from `make ci` (run by
-`.ci/run` on a clean clone) on revision 8298cb8, where all 90 top-level
-tests pass. The other figures name their revision.
-
-| target | measured by | result |
-| --- | --- | --- |
-| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 |
-| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered |
-| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal |
-| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules |
-| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow |
-| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.068 GeV (1.750 GeV against 1.682 GeV, `readout_too_old_small`), so every event is at least 0.185 GeV inside the limit. MHT stays inside the same limit |
-| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,778), 100.0 % of branches (515), 32 of 32 cover points hit |
-| line and branch coverage at least 90 %, 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full`, outside CI, revision 5024039 | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") |
-| sorter and readout properties | `make formal` | all seven proofs pass, five of them unbounded (verification notes, section "Formal proofs") |
-| mutants | `make mutants` | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.tsv`). Three rows whose lines left their files (m02, m15, m27) were replaced by m31 to m33 |
-
-`.ci/run` on a clean clone of revision 8298cb8 passed in 42 minutes on
-this machine while two layouts and the end of a whole-chip synthesis ran
-beside it. An earlier CI run with the machine to itself took 37 minutes.
-
-Whole-chip synthesis and the gate-level runs:
+The CI figures are from `make ci` (`.ci/run` on a clean clone) on revision
+8298cb8, where all 90 top-level tests pass. That run took 42 minutes beside
+two layouts and the end of a whole-chip synthesis, and an earlier CI run
+with the machine to itself took 37 minutes.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
-| 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (64 x 72, ASAP7) | worst setup slack +609 ps, 1,255,107 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d72ea7f |
+| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | 8298cb8 |
+| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered | 8298cb8 |
+| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | 8298cb8 |
+| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules | 8298cb8 |
+| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | 8298cb8 |
+| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.068 GeV (1.750 GeV against 1.682 GeV, `readout_too_old_small`), so every event is at least 0.185 GeV inside the limit. MHT stays inside the same limit | 8298cb8 |
+| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,778), 100.0 % of branches (515), 32 of 32 cover points hit | 8298cb8 |
+| the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") | 5024039 |
+| sorter and readout properties | `make formal` | all seven proofs pass, five of them unbounded (verification notes, section "Formal proofs") | 8298cb8 |
+| mutants | `make mutants` | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.tsv`). Three rows whose lines left their files (m02, m15, m27) were replaced by m31 to m33 | 8298cb8 |
+| 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +609 ps, 1,255,107 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d72ea7f |
 | gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 6d00462) | every event and record of `gatesim_stimulus_small` matched the model | af63cd0 |
 | known outputs after reset from X | `make gatesim-reset` (same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | af63cd0 |
 
 ## Layout
 
-The units are laid out at 16 x 24 with `make pnr` and reported with
-`make pnr-report`, by submodule where a unit is large (implementation notes,
-sections "Units and cuts" and "Layout results"). Of the 22 runs of
-`syn/pnr_runs.txt`, the 14 below pass. Each routes every net with no DRC
-violation and no negative slack at the WC or BC corner. Slacks are in ps,
-and cells are standard cells after routing, fillers excluded.
+The units are laid out at 16 x 24, by submodule where a unit is large
+(implementation notes, sections "Units and cuts" and "Layout results"). Of
+the 22 runs of `syn/pnr_runs.txt`, the 14 below pass (`make pnr`, figures
+from `make pnr-report`). Each routes every net with no DRC violation and no
+negative slack at the WC or BC corner. Slacks are in ps, and cells are
+standard cells after routing, fillers excluded.
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
@@ -146,38 +133,34 @@ and cells are standard cells after routing, fillers excluded.
 
 ## Known issues
 
-- The layout is not complete. Of the 22 runs in `syn/pnr_runs.txt`,
-  `frame_tx`, `cordic`, `link_rx`, `jet_strip`, `eg_tau_strip`,
-  `met_vector`, `jet_cand`, `jet_pileup`, `sums_select`, `sums_store`,
-  `sort_jet_net`, `sort_jet_rank`, `sort_clu_net` and `mht_vector` pass.
-  `calib`, `jet_window`, `eg_tau_window`, `readout`, `regs`, `sort_jet` and
-  `sort_clu` have not been made (about 264,000 cells before layout, some 17
-  hours of runs here one at a time).
-- `eg_tau_iso` misses its layout. Both attempts, at 5 % and 9 %
-  utilisation, were killed by the out-of-memory killer in the first pass of
-  detailed routing (implementation notes, section "Run log"). The run has
-  about 6,700 port bits, most of them the two isolation tables, so a layout
-  that takes the tables from registers inside the run, or one run per
-  cluster kind, would need far fewer pins.
+- The layout is not complete. `calib`, `jet_window`, `eg_tau_window`,
+  `readout`, `regs`, `sort_jet` and `sort_clu` have not been made (about
+  264,000 cells before layout, some 17 hours of runs here one at a time), so
+  `make pnr-report` fails.
+- `eg_tau_iso` misses its layout. Both attempts, at 5 % and 9 % utilisation,
+  were killed by the out-of-memory killer in the first pass of detailed
+  routing (implementation notes, section "Run log"). Most of its about 6,700 port bits are the two
+  isolation tables, so taking the tables from registers inside the run, or
+  one run per cluster kind, would need far fewer pins.
 - About 260, 500 and 350 cells of zvj_jet, zvj_eg_tau and zvj_sums (column
-  info, thresholds, the tag line beside the CORDIC) sit in no layout run.
-  Paths through a cut instance are timed only in pieces against the port
+  info, thresholds, the tag line beside the CORDIC) sit in no layout run, and
+  paths through a cut instance are timed only in pieces against the port
   budget.
-- The pipelined register read took zvj_regs from 84,093 to 63,752 cells at
-  64 x 72 (`bash syn/synth.sh zvj_regs`, revisions 3812283 and 315b23a), and
-  it has 64,637 in the whole-chip run. What remains is mostly the table
-  flops with their write logic and the saturating counters.
-- The gate-level compare run has no saturated tower, link error or BX
-  split, and no cluster of ET 256 or more beside an isolation table entry.
-- The `bit_race` scenario aims its reads with the harness's own delays, so
-  its race counts are counted on the harness's timeline. FRAME_OPEN is not
-  read while CTRL.ENABLE or the lane enables change.
-- `counter_race` aims its reads at the L1A and frame-fault updates, whose
-  cycles it knows. RECORDS_SENT and BUSY_CYCLES depend on when the DAQ
-  accepts a word, so their reads fall in the gaps and meet their updates
-  less often than the aimed ones. The scenario's own L1As ignore o_busy, as
-  the upstream does within its busy reaction of 120 crossings.
+- zvj_regs has 64,637 cells in the whole-chip run, mostly the table flops
+  with their write logic and the saturating counters. The pipelined register
+  read took it from 84,093 to 63,752 cells at 64 x 72
+  (`bash syn/synth.sh zvj_regs`, revisions 3812283 and 315b23a).
+- The gate-level compare run has no saturated tower, link error or BX split,
+  and no cluster of ET 256 or more beside an isolation table entry.
+- `bit_race` aims its reads with the harness's own delays, so its race counts
+  are counted on the harness's timeline. FRAME_OPEN is not read while
+  CTRL.ENABLE or the lane enables change.
+- `counter_race` meets the RECORDS_SENT and BUSY_CYCLES updates less often
+  than the L1A and frame-fault updates it aims at, because they depend on
+  when the DAQ accepts a word and are read only in the gaps. Its own L1As
+  ignore o_busy, as the upstream does within its busy reaction of 120
+  crossings.
 - The tables of the `tables_files` tests isolate 1 of 480 clusters of each
-  kind. The `tables_mixed` tests isolate about half, but their clusters
-  reach few ET bins. None of ET 256 or more lies beside a table entry, and at
+  kind. The `tables_mixed` tests isolate about half, but their clusters reach
+  few ET bins. None of ET 256 or more lies beside a table entry, and at
   64 x 72 only 54 e/gamma and 77 tau table entries of 128 see both outcomes.
