@@ -50,18 +50,21 @@ The documents are in `doc/`:
 
 - `doc/interface.rst`, the interface specification (ports, frames, registers)
 - `doc/design.rst`, the design notes (algorithms, latency budget)
-- `doc/verification.rst`, the verification notes (testbench, scenarios, table files, proofs)
-- `doc/implementation.rst`, the implementation notes (synthesis, layout, gate-level runs)
+- `doc/verification.rst`, the verification notes (testbench, scenarios,
+  table files, proofs)
+- `doc/implementation.rst`, the implementation notes (synthesis, layout,
+  gate-level runs)
 - `doc/design_review.rst`, the review findings with their tests
 
 ## Running
 
 CI runs `make ci` through `.ci/run`. It runs `make lint` (Verilator `-Wall`
-and slang on the full, reduced and macro builds), `make elab` (Yosys, no
-latch, loop, undriven or multiply driven net), `make test` (reference model
-self-check, unit testbenches, all top-level tests, register header check),
-`make coverage`, `make formal` (SymbiYosys), `make formal-sva` (the same
-properties as SVA in Verilator) and `make mutants`.
+and slang on the full, reduced and macro builds), `make elab` (Yosys checks
+for latches, loops, undriven and multiply driven nets), `make test`
+(reference model self-check, unit testbenches, all top-level tests, register
+header check), `make coverage`, `make formal` (SymbiYosys),
+`make formal-sva` (the same properties as SVA in Verilator) and
+`make mutants`.
 
 After `make test` the harness can be run by hand:
 
@@ -74,9 +77,10 @@ After `make test` the harness can be run by hand:
 
 Every run checks the latency, the framing, the DAQ records and the L1A
 bookkeeping, and `--compare` adds a bit-for-bit comparison with the reference
-model. `./build/zvj_sim --help` lists the options. The scenarios, the `--require` outcomes
-and the table files in `luts/` are described in the verification notes
-(sections "Scenarios", "Required outcomes" and "Table files").
+model. `./build/zvj_sim --help` lists the options. The scenarios, the
+`--require` outcomes and the table files in `luts/` are described in the
+verification notes (sections "Scenarios", "Required outcomes" and "Table
+files").
 
 Synthesis, layout and gate-level runs (`make synth`, `make pnr`,
 `make pnr-report`, `make gatesim`) run outside CI, as described in the
@@ -139,9 +143,10 @@ standard cells after routing, fillers excluded.
   `make pnr-report` fails.
 - `eg_tau_iso` misses its layout. Both attempts, at 5 % and 9 % utilisation,
   were killed by the out-of-memory killer in the first pass of detailed
-  routing (implementation notes, section "Run log"). Most of its about 6,700 port bits are the two
-  isolation tables, so taking the tables from registers inside the run, or
-  one run per cluster kind, would need far fewer pins.
+  routing (implementation notes, section "Run log"). Most of its about 6,700
+  port bits are the two isolation tables, so taking the tables from
+  registers inside the run, or one run per cluster kind, would need far
+  fewer pins.
 - About 260, 500 and 350 cells of zvj_jet, zvj_eg_tau and zvj_sums (column
   info, thresholds, the tag line beside the CORDIC) sit in no layout run, and
   paths through a cut instance are timed only in pieces against the port
