@@ -65,8 +65,9 @@ unknown name lists them all. For example::
    ./build/zvj_sim --scenario crc_error --events 40 --compare
 
 Unless the table says otherwise, a scenario sends random events from the
-generator at the run's pile-up and occupancy. Gaps between frames are zero
-cycles in six cases of ten, 1 to 20 cycles in three and 100 cycles in one.
+generator at the run's pile-up and occupancy. Random gaps between frames are
+zero cycles in six cases of ten, 1 to 20 cycles in three and 100 cycles in
+one.
 A quiet background is a random event at an eighth of the pile-up. The
 scenarios from ``readout`` down to ``bit_race`` start every frame on one of
 the node's crossings.
