@@ -123,3 +123,27 @@ and the unit testbenches in ``dv/unit/``.
        finished in that cycle as free. Assertions tie every match to exactly
        one record.
      - ``readout_late``, readout testbench full-derandomizer cases
+   * - The layout of zvj_eg_tau_iso ran out of memory twice in detailed
+       routing. Its 6,700 port bits were mostly the two isolation tables,
+       which zvj_regs held as flops and drove across the top level with the
+       gains and masks, about 10,000 nets at 64 x 72.
+     - moderate
+     - Each table is held in the unit that reads it (gains and masks in
+       zvj_calib, both isolation tables in zvj_eg_tau_iso). zvj_regs drives
+       one narrow table port per unit, with one register stage on writes and
+       read data back one cycle after the request, so reads keep two wait
+       states.
+     - ``registers`` and ``registers_small`` (every table word read back
+       after a reset in mid-traffic), ``tables_reload``, ``tables_files``,
+       ``tables_mixed``, ``luts``, ``user_iso_lut``, ``tables_live``, table
+       port assertions, layout runs ``calib``, ``eg_tau_iso`` and ``regs``
+   * - With ENABLE clear and the last trailer at T, FRAME_OPEN reads 0 by
+       T+5 and a table write can complete by T+9, while zvj_eg_tau still
+       judges the last centres of that event around T+18, so a write made
+       under the old rule changed the isolation of the last event.
+     - minor
+     - The interface specification gives, for every table, the first column
+       or cluster that sees a write. Software and tests change tables only
+       after the last frame has left ``o_gt``.
+     - ``tables_early``, ``tables_early_small``, ``tables_live``,
+       ``tables_live_small``
