@@ -1,4 +1,4 @@
-// APB4 register block with configuration tables, status and counters.
+// APB4 register block with configuration, status, counters and the table ports.
 
 module zvj_regs
   import zvj_pkg::*;
@@ -23,12 +23,12 @@ module zvj_regs
     output logic                                                       o_enable,
     output logic        [       N_PHI-1:0]                             o_lane_enable,
     output thresholds_t                                                o_thresholds,
-    output logic        [       N_ETA-1:0][           11:0]            o_gain_em,
-    output logic        [       N_ETA-1:0][           11:0]            o_gain_had,
-    output logic        [       N_PHI-1:0][      N_ETA-1:0]            o_tower_mask,
-    output logic        [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] o_eg_iso_lut,
-    output logic        [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] o_tau_iso_lut,
     output logic        [             3:0]                             o_busy_threshold,
+    // TABLES
+    output table_req_t                                                 o_calib_table,
+    input  logic        [            31:0]                             i_calib_table_rdata,
+    output table_req_t                                                 o_iso_table,
+    input  logic        [       ISO_W-1:0]                             i_iso_table_rdata,
     // STATUS AND EVENTS
     input  logic                                                       i_frame_open,
     input  logic                                                       i_busy,
@@ -66,8 +66,6 @@ module zvj_regs
   // RESET VALUES
   localparam logic [31:0] ID_VALUE = 32'h5A56_4A01;
   localparam logic CTRL_ENABLE_RESET = 1'b1;
-  localparam logic [11:0] GAIN_RESET = 12'h400;
-  localparam logic [ISO_W-1:0] ISO_RESET = 16'hFFFF;
   localparam logic [3:0] BUSY_THRESHOLD_RESET = 4'd3;
   localparam thresholds_t THRESHOLDS_RESET = '{
       ht_threshold: 16'd40,
@@ -85,10 +83,6 @@ module zvj_regs
 
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_CNT_CLEAR = 1;
-
-  typedef logic [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] iso_table_t;
-
-  localparam iso_table_t ISO_TABLE_RESET = iso_table_t'({N_ISO{ISO_RESET}});
 
   typedef enum logic [2:0] {
     REGION_FIXED,
@@ -112,16 +106,6 @@ module zvj_regs
   logic        [                3:0]            busy_threshold_nxt;
   logic        [       STICKY_W-1:0]            sticky_r;
   logic        [       STICKY_W-1:0]            sticky_nxt;
-  logic        [          N_ETA-1:0][     11:0] gain_em_r;
-  logic        [          N_ETA-1:0][     11:0] gain_em_nxt;
-  logic        [          N_ETA-1:0][     11:0] gain_had_r;
-  logic        [          N_ETA-1:0][     11:0] gain_had_nxt;
-  logic        [          N_PHI-1:0][N_ETA-1:0] tower_mask_r;
-  logic        [          N_PHI-1:0][N_ETA-1:0] tower_mask_nxt;
-  iso_table_t                                   eg_iso_r;
-  iso_table_t                                   eg_iso_nxt;
-  iso_table_t                                   tau_iso_r;
-  iso_table_t                                   tau_iso_nxt;
 
   // COUNTERS
   logic        [               31:0]            event_count_r;
@@ -139,12 +123,11 @@ module zvj_regs
   region_e                                      region;
   logic        [                5:0]            fixed_index;
   logic        [        INDEX_W-1:0]            table_index;
-  logic                                         tower_mask_half;
   logic                                         mapped;
   logic                                         read_only;
   logic                                         write_error;
   logic                                         write_en;
-  logic        [               27:0]            strobe_mask;  // up to the widest field
+  logic        [               15:0]            strobe_mask;  // up to the widest field
 
   // READ
   logic        [               31:0]            fixed_word;
@@ -152,8 +135,13 @@ module zvj_regs
   logic        [               31:0]            read_data;
   logic                                         read_error;
 
-  logic        [          N_ETA-1:0]            tower_write_mask;  // eta bits of the addressed word
-  logic        [          N_ETA-1:0]            tower_write_data;
+  // TABLE PORTS
+  logic                                         calib_write_r;
+  logic                                         iso_write_r;
+  logic        [               31:0]            wdata_r;
+  logic        [                3:0]            wstrb_r;
+  logic                                         calib_read;
+  logic                                         iso_read;
 
   // Only word addresses are decoded, and PPROT carries nothing for this block.
 `pragma diagnostic push
@@ -172,12 +160,11 @@ module zvj_regs
 
   // ADDRESS DECODE
   always_comb begin
-    fixed_index     = addr_r[7:2];
-    table_index     = addr_r[8:2];
-    tower_mask_half = addr_r[2];
-    region          = REGION_NONE;
-    mapped          = 1'b0;
-    read_only       = 1'b0;
+    fixed_index = addr_r[7:2];
+    table_index = addr_r[8:2];
+    region      = REGION_NONE;
+    mapped      = 1'b0;
+    read_only   = 1'b0;
 
     casez (addr_r[11:8])
       4'b0000: region = REGION_FIXED;
@@ -255,27 +242,25 @@ module zvj_regs
   // from the write logic of the same flops. Mapped together in one netlist
   // the two grow by about half.
   zvj_regs_read #(
-      .N_ETA(N_ETA),
       .N_PHI(N_PHI)
   ) u_read (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_psel      (i_psel),
-      .i_penable   (i_penable),
-      .i_pwrite    (i_pwrite),
-      .i_addr      (addr_r),
-      .i_mapped    (mapped),
-      .o_ready     (read_ready),
-      .o_rdata     (read_data),
-      .o_error     (read_error),
-      .i_fixed_word(fixed_word),
-      .i_gain_em   (gain_em_r),
-      .i_gain_had  (gain_had_r),
-      .i_tower_mask(tower_mask_r),
-      .i_hdr_count (hdr_count_r),
-      .i_trl_count (trl_count_r),
-      .i_eg_iso    (eg_iso_r),
-      .i_tau_iso   (tau_iso_r)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_addr       (addr_r),
+      .i_mapped     (mapped),
+      .o_ready      (read_ready),
+      .o_rdata      (read_data),
+      .o_error      (read_error),
+      .i_fixed_word (fixed_word),
+      .i_hdr_count  (hdr_count_r),
+      .i_trl_count  (trl_count_r),
+      .o_calib_read (calib_read),
+      .i_calib_rdata(i_calib_table_rdata),
+      .o_iso_read   (iso_read),
+      .i_iso_rdata  (i_iso_table_rdata)
   );
 
   assign o_pready  = i_rst_n && i_psel && i_penable && (i_pwrite || read_ready);
@@ -288,11 +273,6 @@ module zvj_regs
   always_comb begin
     for (int bit_index = 0; bit_index < $bits(strobe_mask); bit_index++) begin
       strobe_mask[bit_index] = i_pstrb[bit_index/8];
-    end
-
-    for (int eta = 0; eta < N_ETA; eta++) begin
-      tower_write_mask[eta] = int'(tower_mask_half) == eta / 32 && i_pstrb[(eta%32)/8];
-      tower_write_data[eta] = i_pwdata[eta%32];
     end
   end
 
@@ -354,40 +334,23 @@ module zvj_regs
     sticky_nxt[STICKY_DERAND_OVERFLOW] = sticky_nxt[STICKY_DERAND_OVERFLOW] || i_derand_overflow;
   end
 
-  // TABLES
-  always_comb begin
-    gain_em_nxt    = gain_em_r;
-    gain_had_nxt   = gain_had_r;
-    tower_mask_nxt = tower_mask_r;
-    eg_iso_nxt     = eg_iso_r;
-    tau_iso_nxt    = tau_iso_r;
-
-    for (int eta = 0; eta < N_ETA; eta++) begin
-      if (write_en && region == REGION_GAIN && int'(table_index) == eta) begin
-        gain_em_nxt[eta] = (gain_em_r[eta] & ~strobe_mask[11:0]) | (i_pwdata[11:0] & strobe_mask[11:0]);
-        gain_had_nxt[eta] = (gain_had_r[eta] & ~strobe_mask[27:16]) | (i_pwdata[27:16] & strobe_mask[27:16]);
-      end
+  // TABLE WRITE
+  // The owner takes a write in the cycle after its transfer. addr_r holds the
+  // address of the transfer in that cycle, so only data and strobes get a
+  // register of their own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      calib_write_r <= 1'b0;
+      iso_write_r   <= 1'b0;
+    end else begin
+      calib_write_r <= write_en && (region == REGION_GAIN || region == REGION_TOWER_MASK);
+      iso_write_r   <= write_en && (region == REGION_EG_ISO || region == REGION_TAU_ISO);
     end
+  end
 
-    for (int lane = 0; lane < N_PHI; lane++) begin
-      if (write_en && region == REGION_TOWER_MASK && int'(table_index) == lane) begin
-        tower_mask_nxt[lane] = (tower_mask_r[lane] & ~tower_write_mask)
-            | (tower_write_data & tower_write_mask);
-      end
-    end
-
-    for (int row = 0; row < ISO_ETA_BINS; row++) begin
-      for (int bin = 0; bin < ISO_ET_BINS; bin++) begin
-        if (write_en && region == REGION_EG_ISO && int'(table_index) == row * ISO_ET_BINS + bin) begin
-          eg_iso_nxt[row][bin] = (eg_iso_r[row][bin] & ~strobe_mask[ISO_W-1:0])
-              | (i_pwdata[ISO_W-1:0] & strobe_mask[ISO_W-1:0]);
-        end
-        if (write_en && region == REGION_TAU_ISO && int'(table_index) == row * ISO_ET_BINS + bin) begin
-          tau_iso_nxt[row][bin] = (tau_iso_r[row][bin] & ~strobe_mask[ISO_W-1:0])
-              | (i_pwdata[ISO_W-1:0] & strobe_mask[ISO_W-1:0]);
-        end
-      end
-    end
+  always_ff @(posedge i_clk) begin
+    wdata_r <= i_pwdata;
+    wstrb_r <= i_pstrb;
   end
 
   // COUNTER UPDATE
@@ -434,11 +397,6 @@ module zvj_regs
       thresholds_r     <= THRESHOLDS_RESET;
       busy_threshold_r <= BUSY_THRESHOLD_RESET;
       sticky_r         <= '0;
-      gain_em_r        <= '{default: GAIN_RESET};
-      gain_had_r       <= '{default: GAIN_RESET};
-      tower_mask_r     <= '0;
-      eg_iso_r         <= ISO_TABLE_RESET;
-      tau_iso_r        <= ISO_TABLE_RESET;
       event_count_r    <= '0;
       readout_count_r  <= '0;
       hdr_count_r      <= '0;
@@ -449,11 +407,6 @@ module zvj_regs
       thresholds_r     <= thresholds_nxt;
       busy_threshold_r <= busy_threshold_nxt;
       sticky_r         <= sticky_nxt;
-      gain_em_r        <= gain_em_nxt;
-      gain_had_r       <= gain_had_nxt;
-      tower_mask_r     <= tower_mask_nxt;
-      eg_iso_r         <= eg_iso_nxt;
-      tau_iso_r        <= tau_iso_nxt;
       event_count_r    <= event_count_nxt;
       readout_count_r  <= readout_count_nxt;
       hdr_count_r      <= hdr_count_nxt;
@@ -466,27 +419,42 @@ module zvj_regs
   assign o_lane_enable    = lane_enable_r;
   assign o_thresholds     = thresholds_r;
   assign o_busy_threshold = busy_threshold_r;
-  assign o_gain_em        = gain_em_r;
-  assign o_gain_had       = gain_had_r;
-  assign o_tower_mask     = tower_mask_r;
-  assign o_eg_iso_lut     = eg_iso_r;
-  assign o_tau_iso_lut    = tau_iso_r;
+
+  assign o_calib_table = '{
+          write: calib_write_r,
+          read: calib_read,
+          addr: addr_r,
+          wdata: wdata_r,
+          wstrb: wstrb_r
+      };
+
+  assign o_iso_table = '{
+          write: iso_write_r,
+          read: iso_read,
+          addr: addr_r,
+          wdata: wdata_r,
+          wstrb: wstrb_r
+      };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
     assert (N_PHI >= 1 && N_PHI <= LANES_MAX && N_ETA >= 1 && N_ETA <= 64)
     else $fatal(1, "zvj_regs: grid %0d x %0d does not fit the register map", N_ETA, N_PHI);
+    assert (TABLE_READ_LAT == 1)
+    else $fatal(1, "zvj_regs: stage 2 takes the table read data one cycle after the request");
   end
 
   logic             setup_phase;
   logic             access_phase;
   logic             access_done;
+  logic             sample_cycle;  // first access cycle of a read
   logic       [1:0] wait_count_r;  // wait states of the transfer so far
 
   assign setup_phase  = i_psel && !i_penable;
   assign access_phase = i_psel && i_penable;
   assign access_done  = access_phase && o_pready;
+  assign sample_cycle = access_phase && !i_pwrite && wait_count_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !access_phase || o_pready) begin
@@ -496,12 +464,30 @@ module zvj_regs
     end
   end
 
+  // TABLE WORDS
+  // Decoded from the register map apart from the block's own decode.
+  function automatic logic calib_word(input logic [TABLE_ADDR_W-1:0] addr);
+    int byte_addr;
+    byte_addr = 4 * int'(addr);
+    return (byte_addr >= 'h100 && byte_addr < 'h100 + 4 * N_ETA)
+        || (byte_addr >= 'h400 && byte_addr < 'h400 + 8 * N_PHI);
+  endfunction
+
+  function automatic logic iso_word(input logic [TABLE_ADDR_W-1:0] addr);
+    int byte_addr;
+    byte_addr = 4 * int'(addr);
+    return byte_addr >= 'hC00;
+  endfunction
+
   // REFERENCE READ
   // Indexed lookup of the addressed word, taken in the first access cycle
   // and compared with the response, so a read never returns a later or
-  // earlier value.
+  // earlier value. A table word is held by its owner, so a table read is
+  // compared with the owner's answer in the cycle after the request.
   logic [32:0] reference_word;  // error flag and data
   logic [32:0] reference_r;
+  logic        reference_calib_r;
+  logic        reference_iso_r;
 
   always_comb begin
     reference_word = {1'b1, 32'h0};
@@ -509,26 +495,19 @@ module zvj_regs
       reference_word[32] = 1'b0;
       if (region == REGION_FIXED) begin
         reference_word[31:0] = fixed_word;
-      end else if (region == REGION_GAIN) begin
-        reference_word[11:0]  = gain_em_r[int'(table_index)];
-        reference_word[27:16] = gain_had_r[int'(table_index)];
-      end else if (region == REGION_TOWER_MASK) begin
-        reference_word[31:0] = 32'(tower_mask_r[int'(table_index)] >> (32 * int'(tower_mask_half)));
       end else if (region == REGION_HDR_ERR) begin
         reference_word[CNT_W-1:0] = hdr_count_r[int'(table_index)];
       end else if (region == REGION_TRL_ERR) begin
         reference_word[CNT_W-1:0] = trl_count_r[int'(table_index)];
-      end else if (region == REGION_EG_ISO) begin
-        reference_word[ISO_W-1:0] = eg_iso_r[table_index[6:4]][table_index[3:0]];
-      end else begin
-        reference_word[ISO_W-1:0] = tau_iso_r[table_index[6:4]][table_index[3:0]];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (access_phase && !i_pwrite && wait_count_r == '0) begin
-      reference_r <= reference_word;
+    if (sample_cycle) begin
+      reference_r       <= reference_word;
+      reference_calib_r <= calib_word(i_paddr[11:2]);
+      reference_iso_r   <= iso_word(i_paddr[11:2]);
     end
   end
 
@@ -571,7 +550,19 @@ module zvj_regs
   assert property (disable iff (!i_rst_n) o_pready && !i_pwrite |=> $stable({o_prdata, read_error}));
 
   a_read_sample :
-  assert property (disable iff (!i_rst_n) o_pready && !i_pwrite |-> {o_pslverr, o_prdata} == reference_r);
+  assert property (disable iff (!i_rst_n)
+      o_pready && !i_pwrite && !reference_calib_r && !reference_iso_r
+      |-> {o_pslverr, o_prdata} == reference_r);
+
+  a_calib_read_sample :
+  assert property (disable iff (!i_rst_n)
+      o_pready && !i_pwrite && reference_calib_r
+      |-> {o_pslverr, o_prdata} == {1'b0, $past(i_calib_table_rdata)});
+
+  a_iso_read_sample :
+  assert property (disable iff (!i_rst_n)
+      o_pready && !i_pwrite && reference_iso_r
+      |-> {o_pslverr, o_prdata} == 33'($past(i_iso_table_rdata)));
 
   a_sticky_set_wins :
   assert property (disable iff (!i_rst_n) i_link_error |=> sticky_r[STICKY_LINK_ERROR]);
@@ -591,6 +582,60 @@ module zvj_regs
     assert property (disable iff (!i_rst_n)
         trl_count_r[lane] == '1 && !counter_clear |=> trl_count_r[lane] == '1);
   end
+
+  // TABLE PORTS
+  a_table_request_known :
+  assert property (disable iff (!i_rst_n)
+      !$isunknown({o_calib_table.write, o_calib_table.read, o_iso_table.write, o_iso_table.read}));
+
+  a_table_one_request :
+  assert property (disable iff (!i_rst_n)
+      $onehot0({o_calib_table.write, o_calib_table.read, o_iso_table.write, o_iso_table.read}));
+
+  a_calib_write :
+  assert property (disable iff (!i_rst_n)
+      access_done && i_pwrite && calib_word(i_paddr[11:2])
+      |=> o_calib_table.write && o_calib_table.addr == $past(i_paddr[11:2])
+          && o_calib_table.wdata == $past(i_pwdata) && o_calib_table.wstrb == $past(i_pstrb));
+
+  a_calib_write_cause :
+  assert property (disable iff (!i_rst_n)
+      o_calib_table.write |-> $past(access_done && i_pwrite && calib_word(i_paddr[11:2])));
+
+  a_calib_read :
+  assert property (disable iff (!i_rst_n)
+      sample_cycle && calib_word(i_paddr[11:2])
+      |-> o_calib_table.read && o_calib_table.addr == i_paddr[11:2]);
+
+  a_calib_read_cause :
+  assert property (disable iff (!i_rst_n)
+      o_calib_table.read |-> sample_cycle && calib_word(i_paddr[11:2]));
+
+  a_calib_addr_mapped :
+  assert property (disable iff (!i_rst_n)
+      o_calib_table.write || o_calib_table.read |-> calib_word(o_calib_table.addr));
+
+  a_iso_write :
+  assert property (disable iff (!i_rst_n)
+      access_done && i_pwrite && iso_word(i_paddr[11:2])
+      |=> o_iso_table.write && o_iso_table.addr == $past(i_paddr[11:2])
+          && o_iso_table.wdata == $past(i_pwdata) && o_iso_table.wstrb == $past(i_pstrb));
+
+  a_iso_write_cause :
+  assert property (disable iff (!i_rst_n)
+      o_iso_table.write |-> $past(access_done && i_pwrite && iso_word(i_paddr[11:2])));
+
+  a_iso_read :
+  assert property (disable iff (!i_rst_n)
+      sample_cycle && iso_word(i_paddr[11:2]) |-> o_iso_table.read && o_iso_table.addr == i_paddr[11:2]);
+
+  a_iso_read_cause :
+  assert property (disable iff (!i_rst_n)
+      o_iso_table.read |-> sample_cycle && iso_word(i_paddr[11:2]));
+
+  a_iso_addr_mapped :
+  assert property (disable iff (!i_rst_n)
+      o_iso_table.write || o_iso_table.read |-> iso_word(o_iso_table.addr));
 `endif
 
 endmodule

@@ -3,7 +3,6 @@
 module zvj_regs_read
   import zvj_pkg::*;
 #(
-    parameter int N_ETA = zvj_pkg::N_ETA,
     parameter int N_PHI = zvj_pkg::N_PHI
 ) (
     input logic i_clk,
@@ -19,13 +18,13 @@ module zvj_regs_read
     output logic o_error,
     // WORDS
     input logic [31:0] i_fixed_word,  // addressed word below 0x100
-    input logic [N_ETA-1:0][11:0] i_gain_em,
-    input logic [N_ETA-1:0][11:0] i_gain_had,
-    input logic [N_PHI-1:0][N_ETA-1:0] i_tower_mask,
     input logic [N_PHI-1:0][CNT_W-1:0] i_hdr_count,
     input logic [N_PHI-1:0][CNT_W-1:0] i_trl_count,
-    input logic [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] i_eg_iso,
-    input logic [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] i_tau_iso
+    // TABLE OWNERS
+    output logic o_calib_read,
+    input logic [31:0] i_calib_rdata,
+    output logic o_iso_read,
+    input logic [ISO_W-1:0] i_iso_rdata
 );
 
   // CONTROL
@@ -35,29 +34,19 @@ module zvj_regs_read
 
   // ADDRESS
   logic             fixed_hit;
-  logic             gain_hit;
-  logic             tower_hit;
+  logic             calib_hit;  // GAIN, TOWER_MASK
+  logic             iso_hit;  // EG_ISO_LUT, TAU_ISO_LUT
   logic             hdr_hit;
   logic             trl_hit;
-  logic             eg_iso_hit;
-  logic             tau_iso_hit;
-  logic [      5:0] short_index;  // GAIN entry
-  logic [      6:0] long_index;  // counter and isolation entry
-  logic [      6:0] lane_index;  // TOWER_MASK lane
-  logic             tower_half;
+  logic [      6:0] long_index;  // counter entry
 
   // STAGE 1
   logic [     31:0] pick_fixed_nxt;
   logic [     31:0] pick_fixed_r;
-  logic [     27:0] pick_gain_nxt;
-  logic [     27:0] pick_gain_r;
-  logic [     63:0] pick_lane_nxt;  // both halves of the addressed lane
-  logic [     31:0] pick_tower_nxt;
-  logic [     31:0] pick_tower_r;
   logic [CNT_W-1:0] pick_count_nxt;
   logic [CNT_W-1:0] pick_count_r;
-  logic [ISO_W-1:0] pick_iso_nxt;
-  logic [ISO_W-1:0] pick_iso_r;
+  logic             calib_hit_r;
+  logic             iso_hit_r;
   logic             pick_error_r;
 
   // STAGE 2
@@ -82,42 +71,25 @@ module zvj_regs_read
 
   // ADDRESS SPLIT
   always_comb begin
-    fixed_hit   = i_mapped && i_addr[11:8] == 4'b0000;
-    gain_hit    = i_addr[11:8] == 4'b0001;
-    tower_hit   = i_addr[11:10] == 2'b01;
-    hdr_hit     = i_addr[11:9] == 3'b100;
-    trl_hit     = i_addr[11:9] == 3'b101;
-    eg_iso_hit  = i_addr[11:9] == 3'b110;
-    tau_iso_hit = i_addr[11:9] == 3'b111;
-    short_index = i_addr[7:2];
-    long_index  = i_addr[8:2];
-    lane_index  = i_addr[9:3];
-    tower_half  = i_addr[2];
+    fixed_hit  = i_mapped && i_addr[11:8] == 4'b0000;
+    calib_hit  = i_mapped && (i_addr[11:8] == 4'b0001 || i_addr[11:10] == 2'b01);
+    iso_hit    = i_mapped && i_addr[11:10] == 2'b11;
+    hdr_hit    = i_addr[11:9] == 3'b100;
+    trl_hit    = i_addr[11:9] == 3'b101;
+    long_index = i_addr[8:2];
   end
+
+  // TABLE READ REQUESTS
+  assign o_calib_read = launch && calib_hit;
+  assign o_iso_read   = launch && iso_hit;
 
   // STAGE 1
   // Each region gives its addressed word, or zero when it is not addressed.
-  // The stage runs every cycle, and the launch only times stage 2.
+  // The stage runs every cycle, and the launch only times stage 2. The table
+  // owners pick their word in the same cycle, on the request.
   always_comb begin
     pick_fixed_nxt = fixed_hit ? i_fixed_word : '0;
-    pick_gain_nxt  = '0;
-    pick_lane_nxt  = '0;
     pick_count_nxt = '0;
-    pick_iso_nxt   = '0;
-
-    for (int eta = 0; eta < N_ETA; eta++) begin
-      if (gain_hit && int'(short_index) == eta) begin
-        pick_gain_nxt[11:0]  = pick_gain_nxt[11:0] | i_gain_em[eta];
-        pick_gain_nxt[27:16] = pick_gain_nxt[27:16] | i_gain_had[eta];
-      end
-    end
-
-    for (int lane = 0; lane < N_PHI; lane++) begin
-      if (tower_hit && int'(lane_index) == lane) begin
-        pick_lane_nxt[N_ETA-1:0] = pick_lane_nxt[N_ETA-1:0] | i_tower_mask[lane];
-      end
-    end
-    pick_tower_nxt = tower_half ? pick_lane_nxt[63:32] : pick_lane_nxt[31:0];
 
     for (int lane = 0; lane < N_PHI; lane++) begin
       if (hdr_hit && int'(long_index) == lane) begin
@@ -127,36 +99,27 @@ module zvj_regs_read
         pick_count_nxt = pick_count_nxt | i_trl_count[lane];
       end
     end
-
-    for (int row = 0; row < ISO_ETA_BINS; row++) begin
-      for (int bin = 0; bin < ISO_ET_BINS; bin++) begin
-        if (eg_iso_hit && int'(long_index) == row * ISO_ET_BINS + bin) begin
-          pick_iso_nxt = pick_iso_nxt | i_eg_iso[row][bin];
-        end
-        if (tau_iso_hit && int'(long_index) == row * ISO_ET_BINS + bin) begin
-          pick_iso_nxt = pick_iso_nxt | i_tau_iso[row][bin];
-        end
-      end
-    end
   end
 
   // Stage 2 takes these only in the cycle after a launch, so they load every
   // cycle without an enable.
   always_ff @(posedge i_clk) begin
     pick_fixed_r <= pick_fixed_nxt;
-    pick_gain_r  <= pick_gain_nxt;
-    pick_tower_r <= pick_tower_nxt;
     pick_count_r <= pick_count_nxt;
-    pick_iso_r   <= pick_iso_nxt;
+    calib_hit_r  <= calib_hit;
+    iso_hit_r    <= iso_hit;
     pick_error_r <= !i_mapped;
   end
 
   // STAGE 2
-  // The response holds from its completion until the next read completes.
+  // The response holds from its completion until the next read completes. An
+  // owner's read data is taken only behind its own hit bit, because the
+  // owner may hold any word when it was not addressed.
   always_ff @(posedge i_clk) begin
     if (stage_r) begin
-      rdata_r <= pick_fixed_r | {4'h0, pick_gain_r} | pick_tower_r
-          | {{(32 - CNT_W) {1'b0}}, pick_count_r} | {{(32 - ISO_W) {1'b0}}, pick_iso_r};
+      rdata_r <= pick_fixed_r | {{(32 - CNT_W) {1'b0}}, pick_count_r}
+          | (calib_hit_r ? i_calib_rdata : '0)
+          | (iso_hit_r ? {{(32 - ISO_W) {1'b0}}, i_iso_rdata} : '0);
     end
   end
 
