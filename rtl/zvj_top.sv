@@ -42,14 +42,15 @@ module zvj_top
   logic                          enable;
   logic [N_PHI-1:0]              lane_enable;
   thresholds_t                   thresholds;
-  logic [N_ETA-1:0][11:0]        gain_em;
-  logic [N_ETA-1:0][11:0]        gain_had;
-  logic [N_PHI-1:0][N_ETA-1:0]   tower_mask;
-  logic [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] eg_iso_lut;
-  logic [ISO_ETA_BINS-1:0][ISO_ET_BINS-1:0][ISO_W-1:0] tau_iso_lut;
   logic [3:0]                    busy_threshold;
   logic [7:0]                    readout_count_inc;
   logic                          derand_overflow;
+
+  // TABLE PORTS
+  table_req_t                    calib_table;
+  logic [31:0]                   calib_table_rdata;
+  table_req_t                    iso_table;
+  logic [ISO_W-1:0]              iso_table_rdata;
 
   // LINK STATUS
   logic                          frame_open;
@@ -140,12 +141,11 @@ module zvj_top
       .o_enable     (enable),
       .o_lane_enable(lane_enable),
       .o_thresholds (thresholds),
-      .o_gain_em    (gain_em),
-      .o_gain_had   (gain_had),
-      .o_tower_mask (tower_mask),
-      .o_eg_iso_lut (eg_iso_lut),
-      .o_tau_iso_lut(tau_iso_lut),
       .o_busy_threshold(busy_threshold),
+      .o_calib_table(calib_table),
+      .i_calib_table_rdata(calib_table_rdata),
+      .o_iso_table  (iso_table),
+      .i_iso_table_rdata(iso_table_rdata),
       .i_frame_open (frame_open),
       .i_busy       (o_busy),
       .i_derand_overflow(derand_overflow),
@@ -191,9 +191,8 @@ module zvj_top
       .i_col_info       (rx_info),
       .i_col_tower      (rx_tower),
       .i_snap           (snap),
-      .i_gain_em        (gain_em),
-      .i_gain_had       (gain_had),
-      .i_tower_mask     (tower_mask),
+      .i_table          (calib_table),
+      .o_table_rdata    (calib_table_rdata),
       .o_col_info       (cal_info),
       .o_col_tower      (cal_tower),
       .o_rho_info       (rho_info),
@@ -233,8 +232,8 @@ module zvj_top
       .i_sum9_info  (jet_info),
       .i_sum9_et    (sum9_et),
       .i_sum9_nsat  (sum9_nsat),
-      .i_eg_iso_lut (eg_iso_lut),
-      .i_tau_iso_lut(tau_iso_lut),
+      .i_table      (iso_table),
+      .o_table_rdata(iso_table_rdata),
       .o_cand_info  (clu_info),
       .o_eg_valid   (eg_cand_valid),
       .o_eg         (eg_cand),
