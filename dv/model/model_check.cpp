@@ -442,6 +442,69 @@ void check_isolation(const Grid& grid) {
         tag + " saturated tower outside the core saturates isolation");
 }
 
+// TABLES PER COLUMN
+
+void check_column_tables(const Grid& grid, Random& random) {
+  const std::string tag = grid_name(grid);
+
+  // Every column given the event's tables
+  GenConfig config;
+  Generator generator(random.bits(), config);
+  EventIn in = empty_event(grid);
+  generator.fill(in);
+  randomise_settings(random, in);
+  const EventOut same = run_event(in);
+  EventIn copied = in;
+  copied.column_tab.assign(size_t(grid.n_eta), in.tab);
+  check(run_event(copied).frame == same.frame, tag + " column tables equal to the event tables");
+
+  // Gain and mask of one column
+  const int eta = 5;
+  const int phi = 3;
+  in = empty_event(grid);
+  for (int p = 0; p < grid.n_phi; ++p) {
+    for (int e = 0; e < grid.n_eta; ++e) set_tower(in, e, p, 6 + uint32_t(e % 3), 2);
+  }
+  const EventOut base = run_event(in);
+  in.column_tab.assign(size_t(grid.n_eta), in.tab);
+  in.column_tab[eta].gain_em[eta] = 0x800;
+  in.column_tab[eta].gain_had[eta + 1] = 0x100;
+  in.column_tab[eta].tower_mask[phi] = (uint64_t{1} << eta) | (uint64_t{1} << (eta + 2));
+  const EventOut changed = run_event(in);
+  bool only_column = true;
+  for (int p = 0; p < grid.n_phi; ++p) {
+    for (int e = 0; e < grid.n_eta; ++e) {
+      const Tower& before = base.cal.at(e, p);
+      const Tower& after = changed.cal.at(e, p);
+      if (e != eta) {
+        only_column = only_column && after.em == before.em && after.had == before.had && !after.dead;
+      } else if (p == phi) {
+        only_column = only_column && after.dead && after.et == 0;
+      } else {
+        only_column = only_column && after.em == 2 * before.em && after.had == before.had;
+      }
+    }
+  }
+  check(only_column, tag + " a column's gain and mask come from its own tables");
+
+  // Isolation of clusters centred on one column, limits 4 and 10 around 5
+  const int centre = 6;
+  const int eta_bin = centre * 8 / grid.n_eta;
+  in = empty_event(grid);
+  set_tower(in, centre, 8, 20, 0);
+  set_tower(in, centre + 2, 8, 3, 2);
+  in.tab.eg_iso_lut[eta_bin][1] = 10;
+  in.column_tab.assign(size_t(grid.n_eta), in.tab);
+  in.column_tab[centre + 1].eg_iso_lut[eta_bin][1] = 4;
+  const EventOut neighbour = run_event(in);
+  check(neighbour.all_eg.size() == 1 && neighbour.all_eg[0].iso,
+        tag + " isolation ignores the tables of another column in the eta bin");
+  in.column_tab[centre].eg_iso_lut[eta_bin][1] = 4;
+  const EventOut own = run_event(in);
+  check(own.all_eg.size() == 1 && !own.all_eg[0].iso && own.all_eg[0].isolation == 5,
+        tag + " isolation takes the tables of the centre column");
+}
+
 // LANE STATUS AND FRAME
 
 void check_lanes_and_frame(const Grid& grid) {
@@ -677,6 +740,7 @@ int main(int argc, char** argv) {
     check_lanes_and_frame(grid);
     check_link(grid);
     check_isolation(grid);
+    check_column_tables(grid, random);
     check_generated(grid, seed, events, false, stats);
     check_generated(grid, seed + 1, events / 4 + 1, true, stats);
   }

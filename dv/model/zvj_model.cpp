@@ -127,6 +127,7 @@ void EventIn::init(int eta_count, int phi_count) {
   word.assign(size_t(n_eta) * n_phi, 0);
   lane.assign(n_phi, LaneStatus{});
   tab.reset(n_eta, n_phi);
+  column_tab.clear();
 }
 
 // LINK DECISIONS
@@ -233,14 +234,15 @@ CalEvent calibrate(const EventIn& in) {
   for (int phi = 0; phi < in.n_phi; ++phi) {
     for (int eta = 0; eta < in.n_eta; ++eta) {
       Tower& tower = cal.tower[index_of(eta, phi, in.n_eta)];
-      const bool masked = (in.tab.tower_mask[phi] >> eta) & 1;
+      const Tables& tab = in.tables(eta);
+      const bool masked = (tab.tower_mask[phi] >> eta) & 1;
       if (masked || lane_zeroed(in.lane[phi], eta)) {
         tower.dead = true;
         continue;
       }
       const uint32_t word = in.at(eta, phi);
-      tower.em = uint16_t(calibrate_value(word & 0x1FF, in.tab.gain_em[eta]));
-      tower.had = uint16_t(calibrate_value((word >> 9) & 0x1FF, in.tab.gain_had[eta]));
+      tower.em = uint16_t(calibrate_value(word & 0x1FF, tab.gain_em[eta]));
+      tower.had = uint16_t(calibrate_value((word >> 9) & 0x1FF, tab.gain_had[eta]));
       tower.et = uint16_t(tower.em + tower.had);
       tower.fg = uint8_t((word >> 18) & 0xF);
       tower.sat = tower.em == kRawMax || tower.had == kRawMax;
@@ -318,7 +320,7 @@ void find_jets(const CalEvent& cal, const Thresholds& thr, std::vector<Jet>& jet
 
 // E/GAMMA AND TAU
 
-void find_eg(const CalEvent& cal, const Thresholds& thr, const Tables& tab,
+void find_eg(const CalEvent& cal, const Thresholds& thr, const EventIn& in,
              std::vector<Cluster>& clusters) {
   clusters.clear();
   const auto tower_em = [](const Tower& tower) -> uint32_t { return tower.em; };
@@ -342,14 +344,14 @@ void find_eg(const CalEvent& cal, const Thresholds& thr, const Tables& tab,
       cluster.phi = phi;
       cluster.et = et;
       cluster.isolation = isolation;
-      cluster.iso = isolation <= iso_lookup(tab.eg_iso_lut, eta, cal.n_eta, et);
+      cluster.iso = isolation <= iso_lookup(in.tables(eta).eg_iso_lut, eta, cal.n_eta, et);
       cluster.fg = (seed.fg & 1) != 0;
       clusters.push_back(cluster);
     }
   }
 }
 
-void find_tau(const CalEvent& cal, const Thresholds& thr, const Tables& tab,
+void find_tau(const CalEvent& cal, const Thresholds& thr, const EventIn& in,
               const std::vector<uint32_t>& sum9, const std::vector<uint32_t>& nsat9,
               std::vector<Cluster>& clusters) {
   clusters.clear();
@@ -374,7 +376,7 @@ void find_tau(const CalEvent& cal, const Thresholds& thr, const Tables& tab,
       cluster.phi = phi;
       cluster.et = et;
       cluster.isolation = isolation;
-      cluster.iso = isolation <= iso_lookup(tab.tau_iso_lut, eta, cal.n_eta, et);
+      cluster.iso = isolation <= iso_lookup(in.tables(eta).tau_iso_lut, eta, cal.n_eta, et);
       cluster.fg = (seed.fg & 2) != 0;
       clusters.push_back(cluster);
     }
@@ -555,6 +557,7 @@ EventOut run_event(const EventIn& in) {
   assert(int(in.lane.size()) == in.n_phi);
   assert(int(in.tab.gain_em.size()) == in.n_eta && int(in.tab.gain_had.size()) == in.n_eta);
   assert(int(in.tab.tower_mask.size()) == in.n_phi);
+  assert(in.column_tab.empty() || int(in.column_tab.size()) == in.n_eta);
   EventOut out;
 
   for (int phi = 0; phi < in.n_phi; ++phi) {
@@ -580,8 +583,8 @@ EventOut run_event(const EventIn& in) {
   fields.thr = register_fields(in.thr);
   out.cal = calibrate(fields);
   find_jets(out.cal, fields.thr, out.all_jets, out.sum9, out.nsat9);
-  find_eg(out.cal, fields.thr, in.tab, out.all_eg);
-  find_tau(out.cal, fields.thr, in.tab, out.sum9, out.nsat9, out.all_tau);
+  find_eg(out.cal, fields.thr, in, out.all_eg);
+  find_tau(out.cal, fields.thr, in, out.sum9, out.nsat9, out.all_tau);
 
   out.jets = top_k(out.all_jets, kNumJets);
   out.eg = top_k(out.all_eg, kNumEg);

@@ -56,9 +56,14 @@ struct EventIn {
   bool bx_split = false;
   Thresholds thr;
   Tables tab;
+  std::vector<Tables> column_tab;  // [eta], when the tables change during the event
   void init(int eta_count, int phi_count);  // zero towers, live lanes, reset tables
   uint32_t& at(int eta, int phi) { return word[phi * n_eta + eta]; }
   uint32_t at(int eta, int phi) const { return word[phi * n_eta + eta]; }
+
+  // Tables seen by the calibration of column eta and by the isolation of the
+  // clusters centred on it
+  const Tables& tables(int eta) const { return column_tab.empty() ? tab : column_tab[eta]; }
 };
 
 struct Tower {
@@ -137,9 +142,9 @@ uint32_t calibrate_value(uint32_t raw, uint32_t gain);
 uint32_t recip(int n);  // RECIP[n]
 void find_jets(const CalEvent& cal, const Thresholds& thr, std::vector<Jet>& jets,
                std::vector<uint32_t>& sum9, std::vector<uint32_t>& nsat9);
-void find_eg(const CalEvent& cal, const Thresholds& thr, const Tables& tab,
+void find_eg(const CalEvent& cal, const Thresholds& thr, const EventIn& in,
              std::vector<Cluster>& clusters);
-void find_tau(const CalEvent& cal, const Thresholds& thr, const Tables& tab,
+void find_tau(const CalEvent& cal, const Thresholds& thr, const EventIn& in,
               const std::vector<uint32_t>& sum9, const std::vector<uint32_t>& nsat9,
               std::vector<Cluster>& clusters);
 Sums compute_sums(const CalEvent& cal, const Thresholds& thr, const std::vector<Jet>& all_jets);

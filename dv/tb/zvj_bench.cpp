@@ -232,8 +232,6 @@ void Bench::tick() {
   if (closing) {
     Expected entry;
     entry.event = closed;
-    entry.out = zvj::run_event(closed.in);
-    tally(entry);
     if (closed.crossing) recorded_[*closed.crossing] = {closed.in.bx, closed.in.bx_split, epoch_, false};
     expected_.push_back(std::move(entry));
   }
@@ -243,6 +241,9 @@ void Bench::tick() {
   status.open = rst_n && (link_.open() || closing);
   status.busy = busy;
   for (const std::string& error : regs_.note_cycle(cycle, status)) fail_register("read " + error);
+  const uint64_t last_lag = static_cast<uint64_t>(std::max(kCalibTableLag, kIsoTableLag));
+  for (Expected& entry : expected_)
+    if (!entry.resolved && (!rst_n || cycle + 1 >= entry.event.trailer_cycle + last_lag)) resolve(entry);
   if (!rst_n) {
     regs_.reset();
     ++epoch_;
@@ -419,8 +420,9 @@ void Bench::frame_done() {
                    std::to_string(static_cast<unsigned>((frame_[0] >> 16) & 0xFFFFFF)) + ")");
     return;
   }
-  const Expected entry = std::move(expected_.front());
+  Expected entry = std::move(expected_.front());
   expected_.pop_front();
+  if (!entry.resolved) resolve(entry);
   for (RingFrame& older : ring_)
     if (older.bx == entry.event.in.bx) older.hidden_from = std::min(older.hidden_from, cycle_ + 1);
   ring_.push_back({ring_written_++, entry.event.in.evnum, entry.event.in.bx, entry.event.in.bx_split,
@@ -458,6 +460,31 @@ void Bench::frame_done() {
   if (latency > kLatencyLimit || latency != reference) std::cout << " latency " << latency;
   if (!first.empty()) std::cout << ", " << first;
   std::cout << "\n";
+}
+
+// TABLES SEEN BY AN EVENT
+
+// Each column takes GAIN and TOWER_MASK as they are kCalibTableLag cycles
+// after its slot, and the isolation tables as they are kIsoTableLag cycles
+// after it. Without a table write in between, one set serves every column.
+void Bench::resolve(Expected& entry) {
+  zvj::EventIn& in = entry.event.in;
+  const uint64_t first = entry.event.open_cycle + 1;
+  const uint64_t last = first + kNEta - 1;
+  const bool per_column = regs_.tables_written(first + kCalibTableLag + 1, last + kIsoTableLag);
+
+  in.tab = regs_.tables_at(first + kCalibTableLag);
+  in.column_tab.clear();
+  for (int eta = 0; per_column && eta < kNEta; ++eta) {
+    zvj::Tables column = regs_.tables_at(first + eta + kCalibTableLag);
+    const zvj::Tables cluster = regs_.tables_at(first + eta + kIsoTableLag);
+    column.eg_iso_lut = cluster.eg_iso_lut;
+    column.tau_iso_lut = cluster.tau_iso_lut;
+    in.column_tab.push_back(std::move(column));
+  }
+  entry.out = zvj::run_event(in);
+  entry.resolved = true;
+  tally(entry);
 }
 
 // UPSTREAM TRIGGER
@@ -832,13 +859,13 @@ void Bench::tally(const Expected& entry) {
 }
 
 void Bench::tally_isolation(const Expected& entry) {
-  const zvj::Tables& tables = entry.event.in.tab;
   const std::vector<zvj::Cluster>* lists[2] = {&entry.out.eg, &entry.out.tau};
-  const std::array<std::array<uint16_t, 16>, 8>* luts[2] = {&tables.eg_iso_lut, &tables.tau_iso_lut};
   for (int kind = 0; kind < 2; ++kind) {
     IsolationCount& count = isolation_[kind];
     for (const zvj::Cluster& cluster : *lists[kind]) {
-      const uint32_t limit = (*luts[kind])[cluster.eta * 8 / kNEta][std::min<uint32_t>(cluster.et >> 4, 15)];
+      const zvj::Tables& tables = entry.event.in.tables(cluster.eta);
+      const auto& lut = kind ? tables.tau_iso_lut : tables.eg_iso_lut;
+      const uint32_t limit = lut[cluster.eta * 8 / kNEta][std::min<uint32_t>(cluster.et >> 4, 15)];
       ++(cluster.iso ? count.isolated : count.not_isolated);
       count.at_limit += cluster.isolation == limit;
       count.above_limit += cluster.isolation == limit + 1;

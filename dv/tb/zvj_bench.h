@@ -17,9 +17,12 @@ struct ApbOp {
   bool check = true;  // compare read data with the register model
 };
 
+// An event's frame is known once the last table write that its clusters
+// can see has completed.
 struct Expected {
   LinkEvent event;
   zvj::EventOut out;
+  bool resolved = false;
 };
 
 class Bench {
@@ -65,6 +68,7 @@ class Bench {
   bool follow_busy(bool rst_n);
   void monitor_daq(bool rst_n, bool ready);
   void frame_done();
+  void resolve(Expected& entry);
   void check_accuracy(const Expected& entry);
   void tally(const Expected& entry);
   void tally_isolation(const Expected& entry);

@@ -141,7 +141,6 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
     event_.in.bx = static_cast<uint16_t>(reference);
     event_.in.evnum = evnum_;
     event_.in.thr = regs.thresholds();
-    event_.in.tab = regs.tables();
     event_.open_cycle = cycle;
     event_.crossing = traffic.crossing(cycle);
     crc_.assign(kNPhi, 0xFFFF);

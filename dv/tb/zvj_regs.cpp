@@ -37,6 +37,8 @@ struct Field {
   uint32_t mask;
 };
 
+constexpr uint64_t kTableHistory = 1024;  // cycles
+
 }  // namespace
 
 // COUNTER TIMING
@@ -169,6 +171,7 @@ void RegModel::reset() {
   tower_mask_.assign(2 * kNPhi, 0);
   eg_iso_.fill(0xFFFF);
   tau_iso_.fill(0xFFFF);
+  table_writes_.clear();
   event_count_.reset();
   for (TimedCount& count : readout_) count.reset();
   hdr_err_.assign(kNPhi, TimedCount());
@@ -334,6 +337,7 @@ std::vector<std::string> RegModel::note_cycle(uint64_t cycle, const StatusCycle&
   }
 
   // Keep what the reads still in flight need
+  while (!table_writes_.empty() && table_writes_.front().cycle + kTableHistory < cycle) table_writes_.pop_front();
   constexpr uint64_t kKept = 64;
   if (cycle > kKept) {
     flags_.forget(cycle - kKept);
@@ -556,7 +560,9 @@ void RegModel::write(uint32_t address, uint32_t data, uint32_t strb) {
   } else if (address >= reg::kTauIsoLut) {
     field = {&tau_iso_[(address - reg::kTauIsoLut) / 4], 0xFFFF};
   }
-  if (field.value) *field.value = merged & field.mask;
+  if (!field.value) return;
+  *field.value = merged & field.mask;
+  if (timed_ && table_kind(address)) table_writes_.push_back({now_, address, *old, *field.value});
 }
 
 zvj::Thresholds RegModel::thresholds() const {
@@ -584,6 +590,69 @@ zvj::Tables RegModel::tables() const {
     tab.tau_iso_lut[index / 16][index % 16] = static_cast<uint16_t>(tau_iso_[index]);
   }
   return tab;
+}
+
+zvj::Tables RegModel::tables_at(uint64_t last) const {
+  zvj::Tables tab = tables();
+  for (auto write = table_writes_.rbegin(); write != table_writes_.rend() && write->cycle > last; ++write)
+    put_table_word(tab, write->address, write->before);
+  return tab;
+}
+
+bool RegModel::tables_written(uint64_t first, uint64_t last) const {
+  return std::any_of(table_writes_.begin(), table_writes_.end(),
+                     [&](const TableWrite& write) { return write.cycle >= first && write.cycle <= last; });
+}
+
+const RegModel::TableWrite* RegModel::table_write(uint32_t address, uint64_t cycle) const {
+  for (const TableWrite& write : table_writes_)
+    if (write.address == address && write.cycle == cycle) return &write;
+  return nullptr;
+}
+
+// TABLES
+
+std::optional<TableKind> table_kind(uint32_t address) {
+  if (address >= reg::kGain && address < reg::kGain + 4 * kNEta) return TableKind::kGain;
+  if (address >= reg::kTowerMask && address < reg::kTowerMask + 8 * kNPhi) return TableKind::kTowerMask;
+  if (address >= reg::kEgIsoLut && address < reg::kEgIsoLut + 512) return TableKind::kEgIso;
+  if (address >= reg::kTauIsoLut && address < reg::kTauIsoLut + 512) return TableKind::kTauIso;
+  return std::nullopt;
+}
+
+const char* table_name(TableKind kind) {
+  static const char* const kNames[kTableKinds] = {"GAIN", "TOWER_MASK", "EG_ISO_LUT", "TAU_ISO_LUT"};
+  return kNames[static_cast<int>(kind)];
+}
+
+void put_table_word(zvj::Tables& tab, uint32_t address, uint32_t value) {
+  const std::optional<TableKind> kind = table_kind(address);
+  if (!kind) return;
+  switch (*kind) {
+    case TableKind::kGain: {
+      const uint32_t eta = (address - reg::kGain) / 4;
+      tab.gain_em[eta] = static_cast<uint16_t>(value & 0xFFF);
+      tab.gain_had[eta] = static_cast<uint16_t>((value >> 16) & 0xFFF);
+      break;
+    }
+    case TableKind::kTowerMask: {
+      const uint32_t word = (address - reg::kTowerMask) / 4;
+      const int shift = 32 * static_cast<int>(word % 2);
+      uint64_t& mask = tab.tower_mask[word / 2];
+      mask = (mask & ~(uint64_t{0xFFFFFFFF} << shift)) | (uint64_t{value} << shift);
+      break;
+    }
+    case TableKind::kEgIso: {
+      const uint32_t index = (address - reg::kEgIsoLut) / 4;
+      tab.eg_iso_lut[index / 16][index % 16] = static_cast<uint16_t>(value);
+      break;
+    }
+    case TableKind::kTauIso: {
+      const uint32_t index = (address - reg::kTauIsoLut) / 4;
+      tab.tau_iso_lut[index / 16][index % 16] = static_cast<uint16_t>(value);
+      break;
+    }
+  }
 }
 
 // REGISTER NAMES

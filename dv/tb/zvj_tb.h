@@ -156,6 +156,22 @@ constexpr uint32_t kIdValue = 0x5A564A01;
 bool register_address(const std::string& name, uint32_t& address, int& table_words);
 std::string register_name(uint32_t address);
 
+// TABLE TIMING
+// A table write completing in cycle w is seen by the column whose slot is in
+// cycle w - lag and every later one, for isolation tables by the clusters
+// whose centre column is in that slot and later ones.
+enum class TableKind { kGain, kTowerMask, kEgIso, kTauIso };
+constexpr int kTableKinds = 4;
+constexpr int kCalibTableLag = 2;  // GAIN, TOWER_MASK
+constexpr int kIsoTableLag = 14;   // EG_ISO_LUT, TAU_ISO_LUT
+
+std::optional<TableKind> table_kind(uint32_t address);  // none outside the four tables of the grid
+const char* table_name(TableKind kind);
+inline int table_lag(TableKind kind) {
+  return kind == TableKind::kGain || kind == TableKind::kTowerMask ? kCalibTableLag : kIsoTableLag;
+}
+void put_table_word(zvj::Tables& tab, uint32_t address, uint32_t value);  // value as the register holds it
+
 // Expected outcome of one APB transfer. Unknown parts are not checked.
 struct ApbExpect {
   std::optional<uint32_t> rdata;
@@ -333,7 +349,18 @@ class RegModel {
   bool enable() const { return ctrl_ & 1; }
   bool lane_enabled(int lane) const { return (lane_enable_[lane / 32] >> (lane % 32)) & 1; }
   zvj::Thresholds thresholds() const;
-  zvj::Tables tables() const;
+  zvj::Tables tables() const;  // with every write made so far
+
+  // Table writes of a timed run, kept while an event in flight can need
+  // them, so that each column and cluster takes the tables of its own cycle
+  struct TableWrite {
+    uint64_t cycle;  // completion
+    uint32_t address;
+    uint32_t before, after;
+  };
+  zvj::Tables tables_at(uint64_t last) const;  // with the writes completing up to cycle last
+  bool tables_written(uint64_t first, uint64_t last) const;
+  const TableWrite* table_write(uint32_t address, uint64_t cycle) const;
 
   // Readout counters, L1A_RECEIVED to BUSY_CYCLES in address order
   enum Readout { kReceived, kMatched, kUnmatched, kDuplicate, kTooOld, kOverflow, kRecordsSent, kBusyCycles };
@@ -406,6 +433,7 @@ class RegModel {
   std::vector<uint32_t> gain_, tower_mask_;
   std::vector<TimedCount> hdr_err_, trl_err_;
   std::array<uint32_t, 128> eg_iso_{}, tau_iso_{};
+  std::deque<TableWrite> table_writes_;
   std::array<FamilyReport, kCountFamilies> families_{};
 };
 
