@@ -47,6 +47,7 @@ constexpr uint64_t kRingAge = 8448;
 constexpr uint64_t kMatchCycles = 2;
 constexpr size_t kRecentL1as = 16;
 constexpr uint64_t kRaceMinimum = 20;  // reads per race class with races required
+constexpr uint64_t kBoundaryMinimum = 4;  // table writes per kind and offset with table_boundaries required
 constexpr double kEtStep = 0.125;  // GeV per MET and MHT step
 constexpr double kAccuracyFloor = 0.25;
 constexpr double kAccuracyShare = 0.002;
@@ -236,14 +237,18 @@ void Bench::tick() {
     expected_.push_back(std::move(entry));
   }
   if (completed && completed->write) regs_.write(completed->address, completed->data, completed->strb);
+  if (table_write_cycles_.erase(cycle) && !(completed && completed->write && table_kind(completed->address)))
+    fail_interface("no table write completes in this cycle");
   StatusCycle status;
   status.reset = !rst_n;
   status.open = rst_n && (link_.open() || closing);
   status.busy = busy;
   for (const std::string& error : regs_.note_cycle(cycle, status)) fail_register("read " + error);
+  // Events wait one cycle longer than their last cluster needs, for the
+  // writes aimed one cycle after it.
   const uint64_t last_lag = static_cast<uint64_t>(std::max(kCalibTableLag, kIsoTableLag));
   for (Expected& entry : expected_)
-    if (!entry.resolved && (!rst_n || cycle + 1 >= entry.event.trailer_cycle + last_lag)) resolve(entry);
+    if (!entry.resolved && (!rst_n || cycle >= entry.event.trailer_cycle + last_lag)) resolve(entry);
   if (!rst_n) {
     regs_.reset();
     ++epoch_;
@@ -471,7 +476,9 @@ void Bench::resolve(Expected& entry) {
   zvj::EventIn& in = entry.event.in;
   const uint64_t first = entry.event.open_cycle + 1;
   const uint64_t last = first + kNEta - 1;
-  const bool per_column = regs_.tables_written(first + kCalibTableLag + 1, last + kIsoTableLag);
+  const auto aimed = table_aims_.lower_bound(first);
+  const bool per_column = (aimed != table_aims_.end() && aimed->first <= last) ||
+                          regs_.tables_written(first + kCalibTableLag + 1, last + kIsoTableLag);
 
   in.tab = regs_.tables_at(first + kCalibTableLag);
   in.column_tab.clear();
@@ -485,6 +492,40 @@ void Bench::resolve(Expected& entry) {
   entry.out = zvj::run_event(in);
   entry.resolved = true;
   tally(entry);
+  judge_aims(entry);
+}
+
+// An aimed write counts when the frame of its event changes with the
+// boundary user's view of it, the value before the write against the value
+// after it.
+void Bench::judge_aims(const Expected& entry) {
+  const uint64_t first = entry.event.open_cycle + 1;
+  const uint64_t last = first + kNEta - 1;
+  while (!table_aims_.empty() && table_aims_.begin()->first <= last) {
+    const TableAim aim = table_aims_.begin()->second;
+    table_aims_.erase(table_aims_.begin());
+    const TableKind kind = *table_kind(aim.address);
+    const uint64_t cycle = aim.user_slot + static_cast<uint64_t>(table_lag(kind) + aim.offset);
+    const RegModel::TableWrite* write = regs_.table_write(aim.address, cycle);
+    if (aim.user_slot < first || !write) {
+      if (aims_missed_++ < kMaxReports)
+        std::cout << "zvj_sim: write of " << register_name(aim.address) << " aimed at cycle " << cycle
+                  << (write ? " has no column in slot cycle " + std::to_string(aim.user_slot)
+                            : " did not complete then")
+                  << "\n";
+      continue;
+    }
+    BoundaryCount& count = boundaries_[static_cast<int>(kind)][aim.offset + 1];
+    ++count.aimed;
+    zvj::EventIn other = entry.event.in;
+    put_table_word(other.column_tab[aim.user_slot - first], aim.address, aim.offset <= 0 ? write->before : write->after);
+    if (zvj::run_event(other).frame != entry.out.frame) ++count.sharp;
+  }
+}
+
+bool Bench::last_beat_now() const {
+  const bool played = cycle_ >= traffic_.placed_end() && !link_.open();
+  return played && expected_.size() == 1 && beat_ == kFrameBeats - 1 && dut_->o_gt_valid && dut_->o_gt_last;
 }
 
 // UPSTREAM TRIGGER
@@ -916,6 +957,40 @@ void Bench::report_isolation() {
   }
 }
 
+// Aimed table writes by table and by offset from the first cycle seen by
+// their column or cluster. A run that requires table_boundaries needs
+// kBoundaryMinimum writes in every class whose boundary user's result
+// depends on the write.
+void Bench::report_table_aims() {
+  const bool required = std::find(required_.begin(), required_.end(), "table_boundaries") != required_.end();
+  uint64_t aimed = 0;
+  for (const auto& kind : boundaries_)
+    for (const BoundaryCount& count : kind) aimed += count.aimed;
+  if (!required && !aimed && !aims_missed_ && table_aims_.empty()) return;
+
+  std::string missing;
+  for (int index = 0; index < kTableKinds; ++index) {
+    const auto& counts = boundaries_[index];
+    const char* name = table_name(static_cast<TableKind>(index));
+    std::printf("zvj_sim: %s writes completing one cycle before, in and one cycle after the first cycle seen by their "
+                "%s: %llu, %llu and %llu, of them changing its result %llu, %llu and %llu\n",
+                name, index < 2 ? "column" : "cluster", static_cast<unsigned long long>(counts[0].aimed),
+                static_cast<unsigned long long>(counts[1].aimed), static_cast<unsigned long long>(counts[2].aimed),
+                static_cast<unsigned long long>(counts[0].sharp), static_cast<unsigned long long>(counts[1].sharp),
+                static_cast<unsigned long long>(counts[2].sharp));
+    for (const BoundaryCount& count : counts)
+      if (required && count.sharp < kBoundaryMinimum) {
+        missing += std::string(missing.empty() ? "" : ", ") + name;
+        break;
+      }
+  }
+  if (!missing.empty())
+    fail_interface("fewer than " + std::to_string(kBoundaryMinimum) +
+                   " table writes at a boundary change their result in a class of " + missing);
+  if (aims_missed_) fail_interface(std::to_string(aims_missed_) + " aimed table writes missed their cycle");
+  if (!table_aims_.empty()) fail_interface(std::to_string(table_aims_.size()) + " aimed table writes met no event");
+}
+
 // Counter reads that met an update of their counter. A run that requires
 // races must read every counter, meet updates at the end of the setup
 // cycle, of the sample cycle and in the wait states of every counter, meet a
@@ -1104,9 +1179,12 @@ int Bench::finish() {
   report_isolation();
   report_counter_reads();
   report_flag_reads();
+  report_table_aims();
+  if (!table_write_cycles_.empty())
+    fail_interface(std::to_string(table_write_cycles_.size()) + " expected table writes lie beyond the run");
   for (const std::string& name : required_) {
     if (name == "isolation" || name == "isolation_split" || name == "isolation_share" || name == "races" ||
-        name == "bit_races")
+        name == "bit_races" || name == "table_boundaries")
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())

@@ -40,6 +40,14 @@ class Bench {
   void require(const std::string& outcome) { required_.push_back(outcome); }
   void require_isolation_split(int kind) { split_required_[kind] = true; }  // 0 e/gamma, 1 tau
 
+  // A table write aimed at the column or cluster centre column in slot cycle
+  // user_slot, completing offset cycles after the cycle that makes it the
+  // first user
+  void aim_table_write(uint32_t address, uint64_t user_slot, int offset) {
+    table_aims_.insert({user_slot, {address, user_slot, offset}});
+  }
+  void expect_table_write(uint64_t cycle) { table_write_cycles_.insert(cycle); }
+
   // RUN
   void run_to(uint64_t cycle);
   void settle();      // traffic played, frames out, APB queue empty
@@ -51,6 +59,8 @@ class Bench {
   uint64_t l1a_phase() const;  // cycle of a crossing on which the upstream sends L1As
   void set_crossing(uint64_t crossing);  // of the current cycle, before any frame
   uint64_t cycle() const { return cycle_; }
+  bool last_beat_now() const;  // o_gt_last of the last frame sent is high in this cycle
+  void fail(const std::string& text) { fail_interface(text); }
   bool record_open() const { return record_word_ > 0; }
   size_t records_waiting() const { return records_.size(); }
   const RegModel& registers() const { return regs_; }
@@ -69,6 +79,8 @@ class Bench {
   void monitor_daq(bool rst_n, bool ready);
   void frame_done();
   void resolve(Expected& entry);
+  void judge_aims(const Expected& entry);
+  void report_table_aims();
   void check_accuracy(const Expected& entry);
   void tally(const Expected& entry);
   void tally_isolation(const Expected& entry);
@@ -248,6 +260,21 @@ class Bench {
     uint64_t high_et = 0;      // unclamped ET of 256 or more, at or one above its entry
   };
   std::array<IsolationCount, 2> isolation_{{{"e/gamma"}, {"tau"}}};
+
+  // TABLE WRITES AT A BOUNDARY
+  struct TableAim {
+    uint32_t address;
+    uint64_t user_slot;
+    int offset;  // -1, 0 or 1
+  };
+  struct BoundaryCount {
+    uint64_t aimed = 0;
+    uint64_t sharp = 0;  // the boundary user's result depends on whether it sees the write
+  };
+  std::multimap<uint64_t, TableAim> table_aims_;  // by user slot
+  std::set<uint64_t> table_write_cycles_;
+  std::array<std::array<BoundaryCount, 3>, kTableKinds> boundaries_{};
+  uint64_t aims_missed_ = 0;
 };
 
 bool run_scenario(Bench& bench, const Options& options);

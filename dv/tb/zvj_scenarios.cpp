@@ -1453,20 +1453,24 @@ class Scenario {
     for (int event = 1; event < third; ++event) send(plan(random_event()), random_gap());
   }
 
-  void load_random_tables() {
-    settle();
-    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
+  void write_random_tables(uint64_t cycle) {
     for (int eta = 0; eta < kNEta; ++eta)
-      bench_.apb_write(0, reg::kGain + 4 * eta, uniform(rng_, 0x200, 0x800) | (uniform(rng_, 0x200, 0x800) << 16));
+      bench_.apb_write(cycle, reg::kGain + 4 * eta, uniform(rng_, 0x200, 0x800) | (uniform(rng_, 0x200, 0x800) << 16));
     for (int word = 0; word < 2 * kNPhi; ++word) {
       uint32_t mask = 0;
       for (int k = 0; k < 2; ++k) mask |= 1u << uniform(rng_, 32);
-      if (32 * (word % 2) < kNEta) bench_.apb_write(0, reg::kTowerMask + 4 * word, mask);
+      if (32 * (word % 2) < kNEta) bench_.apb_write(cycle, reg::kTowerMask + 4 * word, mask);
     }
     for (int index = 0; index < 128; ++index) {
-      bench_.apb_write(0, reg::kEgIsoLut + 4 * index, uniform(rng_, 0, 200));
-      bench_.apb_write(0, reg::kTauIsoLut + 4 * index, uniform(rng_, 0, 400));
+      bench_.apb_write(cycle, reg::kEgIsoLut + 4 * index, uniform(rng_, 0, 200));
+      bench_.apb_write(cycle, reg::kTauIsoLut + 4 * index, uniform(rng_, 0, 400));
     }
+  }
+
+  void load_random_tables() {
+    settle();
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
+    write_random_tables(0);
     bench_.apb_write(0, reg::kCtrl, 1);
     settle();
   }
@@ -1477,6 +1481,133 @@ class Scenario {
       load_random_tables();
       for (int event = 0; event < options_.events / rounds; ++event) send(plan(random_event()), random_gap());
     }
+  }
+
+  // ENABLE is cleared during the last frame of each batch, and the first
+  // table write completes in the cycle after that frame's last beat.
+  void tables_early() {
+    const int rounds = 3;
+    const int batch = std::max(options_.events / (rounds + 1), 1);
+    for (int round = 0; round <= rounds; ++round) {
+      uint64_t start = 0;
+      for (int event = 0; event < batch; ++event) start = send(plan(random_event()), random_gap());
+      if (round == rounds) break;
+      bench_.apb_write(start + 1, reg::kCtrl, 0);
+
+      const uint64_t limit = start + kTrailerSlot + kLatencyLimit + 1;
+      while (!bench_.last_beat_now() && bench_.cycle() < limit) bench_.run_to(bench_.cycle() + 1);
+      if (!bench_.last_beat_now())
+        bench_.fail("no last beat of the frame with slot 0 in cycle " + std::to_string(start) + " by cycle " +
+                    std::to_string(limit));
+      const uint64_t now = bench_.cycle();
+      bench_.expect_table_write(now + 1);
+      write_random_tables(now);
+      bench_.apb_write(now, reg::kCtrl, 1);
+      settle();
+    }
+  }
+
+  // TABLE WRITES WHILE FRAMES FLOW
+
+  struct LiveWrite {
+    uint32_t address;
+    uint32_t value;
+    int eta;  // of the column, or of the cluster's centre
+  };
+
+  // A gain far from the old one, for EM and hadronic alike
+  uint32_t far_gain(uint32_t old) {
+    uint32_t value = 0;
+    for (int shift : {0, 16}) {
+      const uint32_t gain = (old >> shift) & 0xFFF;
+      value |= (gain >= 0x600 ? uniform(rng_, 0x100, 0x300) : uniform(rng_, 0x900, 0xC00)) << shift;
+    }
+    return value;
+  }
+
+  // A calibration write whose column changes the event's frame, found by
+  // running the model with the old and the new word
+  std::optional<LiveWrite> calibration_write(const zvj::EventIn& in, TableKind kind, const RegModel& planned,
+                                             const Frame& frame) {
+    for (int attempt = 0; attempt < 16; ++attempt) {
+      LiveWrite write{0, 0, random_eta()};
+      if (kind == TableKind::kGain) {
+        write.address = reg::kGain + 4 * static_cast<uint32_t>(write.eta);
+        write.value = far_gain(*planned.expect(false, write.address).rdata);
+      } else {
+        const int lane = random_lane();
+        if (!(in.at(write.eta, lane) & 0x3FFFF)) continue;
+        write.address = reg::kTowerMask + 8 * static_cast<uint32_t>(lane) + 4 * static_cast<uint32_t>(write.eta / 32);
+        write.value = *planned.expect(false, write.address).rdata ^ (1u << (write.eta % 32));
+      }
+      zvj::EventIn changed = in;
+      put_table_word(changed.tab, write.address, write.value);
+      if (zvj::run_event(changed).frame != frame) return write;
+    }
+    return std::nullopt;
+  }
+
+  // An isolation limit moved to the other side of a sent cluster's isolation
+  std::optional<LiveWrite> isolation_write(const zvj::EventOut& out, TableKind kind, const RegModel& planned) {
+    const bool tau = kind == TableKind::kTauIso;
+    std::vector<zvj::Cluster> clusters;
+    for (const zvj::Cluster& cluster : tau ? out.tau : out.eg)
+      if (cluster.isolation > 0) clusters.push_back(cluster);
+    if (clusters.empty()) return std::nullopt;
+    const zvj::Cluster& cluster = clusters[uniform(rng_, static_cast<uint32_t>(clusters.size()))];
+    const uint32_t cell = static_cast<uint32_t>(16 * (cluster.eta * 8 / kNEta)) + std::min<uint32_t>(cluster.et >> 4, 15);
+    LiveWrite write{(tau ? reg::kTauIsoLut : reg::kEgIsoLut) + 4 * cell, 0, cluster.eta};
+    const uint32_t limit = *planned.expect(false, write.address).rdata;
+    write.value = cluster.isolation <= limit ? cluster.isolation - 1 : cluster.isolation;
+    return write;
+  }
+
+  // One table write per event with ENABLE set, the tables and the offsets
+  // from the boundary taken in turn. A write completes one cycle before, in
+  // or one cycle after the cycle that makes the chosen column or cluster its
+  // first user. Each event sees every write planned for the events before it
+  // from its first column on, so it is planned with those tables. Writes
+  // whose APB transfers would overlap take another column or cluster.
+  void tables_live() {
+    RegModel planned = bench_.registers();
+    std::set<uint64_t> setups;
+    std::vector<std::pair<uint64_t, LiveWrite>> writes;
+    int skipped = 0;
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = random_event();
+      in.thr = planned.thresholds();
+      in.tab = planned.tables();
+      const zvj::EventOut out = zvj::run_event(in);
+      const uint64_t start = send(plan(in), random_gap());
+      const TableKind kind = static_cast<TableKind>(event % kTableKinds);
+      const int offset = (event / kTableKinds) % 3 - 1;
+
+      std::optional<LiveWrite> write;
+      uint64_t setup = 0;
+      for (int attempt = 0; attempt < 8 && !write; ++attempt) {
+        write = table_lag(kind) == kCalibTableLag ? calibration_write(in, kind, planned, out.frame)
+                                                  : isolation_write(out, kind, planned);
+        if (!write) break;
+        setup = start + 1 + static_cast<uint64_t>(write->eta + table_lag(kind) + offset) - 1;
+        if (setups.count(setup - 1) || setups.count(setup) || setups.count(setup + 1)) write.reset();
+      }
+      if (!write) {
+        ++skipped;
+        continue;
+      }
+      setups.insert(setup);
+      writes.push_back({setup, *write});
+      planned.write(write->address, write->value, 0xF);
+      bench_.aim_table_write(write->address, start + 1 + static_cast<uint64_t>(write->eta), offset);
+    }
+
+    std::sort(writes.begin(), writes.end(),
+              [](const std::pair<uint64_t, LiveWrite>& a, const std::pair<uint64_t, LiveWrite>& b) {
+                return a.first < b.first;
+              });
+    for (const auto& write : writes) bench_.apb_write(write.first, write.second.address, write.second.value);
+    std::cout << "zvj_sim: " << writes.size() << " table writes while frames flow, " << skipped
+              << " events without one\n";
   }
 
   void lane_enable() {
@@ -1687,6 +1818,8 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"thresholds", [&] { scenario.thresholds(); }},
       {"reset", [&] { scenario.reset(); }},
       {"tables", [&] { scenario.tables(); }},
+      {"tables_early", [&] { scenario.tables_early(); }},
+      {"tables_live", [&] { scenario.tables_live(); }},
       {"lane_enable", [&] { scenario.lane_enable(); }},
       {"latency", [&] { scenario.latency(); }},
       {"registers", [&] { scenario.registers(); }},

@@ -58,9 +58,12 @@ Checks and reports:
                            isolation_split (isolated and non-isolated
                            clusters of both kinds), isolation_share (each
                            outcome in at least 30 % of the clusters of each
-                           kind) or isolation (isolation_split, and
+                           kind), isolation (isolation_split, and
                            clusters at and one above their table entry, also
-                           at ET 256 or more)
+                           at ET 256 or more) or table_boundaries (for every
+                           table, 4 writes completing one cycle before, in
+                           and one cycle after the first cycle seen by their
+                           column or cluster, each changing its result)
 Registers, written after reset and before the first event:
   --reg NAME=VALUE         a register, a table word NAME[i], or every word of
                            a table (JET_SEED=10, EG_ISO_LUT[17]=0x40)
