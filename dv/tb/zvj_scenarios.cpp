@@ -1770,6 +1770,35 @@ class Scenario {
     bench_.audit();
     cursor_ = std::max(cursor_, bench_.cycle());
     for (int event = 0; event < 4; ++event) send(plan(random_event()), random_gap());
+
+    // Every table word written away from its reset value wherever it holds
+    // bits, read back, then read again after a reset in the middle of a frame
+    settle();
+    std::vector<uint32_t> words;
+    for (int eta = 0; eta < kNEta; ++eta) words.push_back(reg::kGain + 4 * eta);
+    for (int word = 0; word < 2 * kNPhi; ++word) words.push_back(reg::kTowerMask + 4 * word);
+    for (int index = 0; index < 128; ++index) words.push_back(reg::kEgIsoLut + 4 * index);
+    for (int index = 0; index < 128; ++index) words.push_back(reg::kTauIsoLut + 4 * index);
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
+    for (uint32_t address : words) {
+      uint32_t value = static_cast<uint32_t>(rng_());
+      if (*table_kind(address) == TableKind::kGain && (value & 0x0FFF0FFF) == 0x04000400) value ^= 1;
+      if (*table_kind(address) == TableKind::kTowerMask && !(value & 1)) value |= 1;
+      if (*table_kind(address) >= TableKind::kEgIso && (value & 0xFFFF) == 0xFFFF) value ^= 1;
+      bench_.apb_write(0, address, value);
+    }
+    bench_.apb_write(0, reg::kCtrl, 1);
+    for (uint32_t address : words) bench_.apb_read(0, address);
+    settle();
+
+    uint64_t start = 0;
+    for (int event = 0; event < 6; ++event) start = send(plan(random_event()));
+    const uint64_t reset = start + kSlots / 2;
+    constexpr uint64_t kResetCycles = 4;
+    bench_.reset_at(reset, kResetCycles);
+    for (uint32_t address : words) bench_.apb_read(reset + kResetCycles, address);
+    cursor_ = reset + kResetCycles;
+    for (int event = 0; event < 2; ++event) send(plan(random_event()), random_gap());
   }
 
  private:
