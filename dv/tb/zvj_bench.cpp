@@ -47,6 +47,7 @@ constexpr uint64_t kRingAge = 8448;
 constexpr uint64_t kMatchCycles = 2;
 constexpr size_t kRecentL1as = 16;
 constexpr uint64_t kRaceMinimum = 20;  // reads per race class with races required
+constexpr uint64_t kBoundaryMinimum = 4;  // table writes per kind and offset with table_boundaries required
 constexpr double kEtStep = 0.125;  // GeV per MET and MHT step
 constexpr double kAccuracyFloor = 0.25;
 constexpr double kAccuracyShare = 0.002;
@@ -232,17 +233,22 @@ void Bench::tick() {
   if (closing) {
     Expected entry;
     entry.event = closed;
-    entry.out = zvj::run_event(closed.in);
-    tally(entry);
     if (closed.crossing) recorded_[*closed.crossing] = {closed.in.bx, closed.in.bx_split, epoch_, false};
     expected_.push_back(std::move(entry));
   }
   if (completed && completed->write) regs_.write(completed->address, completed->data, completed->strb);
+  if (table_write_cycles_.erase(cycle) && !(completed && completed->write && table_kind(completed->address)))
+    fail_interface("no table write completes in this cycle");
   StatusCycle status;
   status.reset = !rst_n;
   status.open = rst_n && (link_.open() || closing);
   status.busy = busy;
   for (const std::string& error : regs_.note_cycle(cycle, status)) fail_register("read " + error);
+  // Events wait one cycle longer than their last cluster needs, for the
+  // writes aimed one cycle after it.
+  const uint64_t last_lag = static_cast<uint64_t>(std::max(kCalibTableLag, kIsoTableLag));
+  for (Expected& entry : expected_)
+    if (!entry.resolved && (!rst_n || cycle >= entry.event.trailer_cycle + last_lag)) resolve(entry);
   if (!rst_n) {
     regs_.reset();
     ++epoch_;
@@ -419,8 +425,9 @@ void Bench::frame_done() {
                    std::to_string(static_cast<unsigned>((frame_[0] >> 16) & 0xFFFFFF)) + ")");
     return;
   }
-  const Expected entry = std::move(expected_.front());
+  Expected entry = std::move(expected_.front());
   expected_.pop_front();
+  if (!entry.resolved) resolve(entry);
   for (RingFrame& older : ring_)
     if (older.bx == entry.event.in.bx) older.hidden_from = std::min(older.hidden_from, cycle_ + 1);
   ring_.push_back({ring_written_++, entry.event.in.evnum, entry.event.in.bx, entry.event.in.bx_split,
@@ -458,6 +465,67 @@ void Bench::frame_done() {
   if (latency > kLatencyLimit || latency != reference) std::cout << " latency " << latency;
   if (!first.empty()) std::cout << ", " << first;
   std::cout << "\n";
+}
+
+// TABLES SEEN BY AN EVENT
+
+// Each column takes GAIN and TOWER_MASK as they are kCalibTableLag cycles
+// after its slot, and the isolation tables as they are kIsoTableLag cycles
+// after it. Without a table write in between, one set serves every column.
+void Bench::resolve(Expected& entry) {
+  zvj::EventIn& in = entry.event.in;
+  const uint64_t first = entry.event.open_cycle + 1;
+  const uint64_t last = first + kNEta - 1;
+  const auto aimed = table_aims_.lower_bound(first);
+  const bool per_column = (aimed != table_aims_.end() && aimed->first <= last) ||
+                          regs_.tables_written(first + kCalibTableLag + 1, last + kIsoTableLag);
+
+  in.tab = regs_.tables_at(first + kCalibTableLag);
+  in.column_tab.clear();
+  for (int eta = 0; per_column && eta < kNEta; ++eta) {
+    zvj::Tables column = regs_.tables_at(first + eta + kCalibTableLag);
+    const zvj::Tables cluster = regs_.tables_at(first + eta + kIsoTableLag);
+    column.eg_iso_lut = cluster.eg_iso_lut;
+    column.tau_iso_lut = cluster.tau_iso_lut;
+    in.column_tab.push_back(std::move(column));
+  }
+  entry.out = zvj::run_event(in);
+  entry.resolved = true;
+  tally(entry);
+  judge_aims(entry);
+}
+
+// An aimed write counts when the frame of its event changes with the
+// boundary user's view of it, the value before the write against the value
+// after it.
+void Bench::judge_aims(const Expected& entry) {
+  const uint64_t first = entry.event.open_cycle + 1;
+  const uint64_t last = first + kNEta - 1;
+  while (!table_aims_.empty() && table_aims_.begin()->first <= last) {
+    const TableAim aim = table_aims_.begin()->second;
+    table_aims_.erase(table_aims_.begin());
+    const TableKind kind = *table_kind(aim.address);
+    const uint64_t cycle = aim.user_slot + static_cast<uint64_t>(table_lag(kind) + aim.offset);
+    const RegModel::TableWrite* write = regs_.table_write(aim.address, cycle);
+    if (aim.user_slot < first || !write) {
+      if (aims_missed_++ < kMaxReports)
+        std::cout << "zvj_sim: write of " << register_name(aim.address) << " aimed at cycle " << cycle
+                  << (write ? " has no column in slot cycle " + std::to_string(aim.user_slot)
+                            : " did not complete then")
+                  << "\n";
+      continue;
+    }
+    BoundaryCount& count = boundaries_[static_cast<int>(kind)][aim.offset + 1];
+    ++count.aimed;
+    zvj::EventIn other = entry.event.in;
+    put_table_word(other.column_tab[aim.user_slot - first], aim.address, aim.offset <= 0 ? write->before : write->after);
+    if (zvj::run_event(other).frame != entry.out.frame) ++count.sharp;
+  }
+}
+
+bool Bench::last_beat_now() const {
+  const bool played = cycle_ >= traffic_.placed_end() && !link_.open();
+  return played && expected_.size() == 1 && beat_ == kFrameBeats - 1 && dut_->o_gt_valid && dut_->o_gt_last;
 }
 
 // UPSTREAM TRIGGER
@@ -832,13 +900,13 @@ void Bench::tally(const Expected& entry) {
 }
 
 void Bench::tally_isolation(const Expected& entry) {
-  const zvj::Tables& tables = entry.event.in.tab;
   const std::vector<zvj::Cluster>* lists[2] = {&entry.out.eg, &entry.out.tau};
-  const std::array<std::array<uint16_t, 16>, 8>* luts[2] = {&tables.eg_iso_lut, &tables.tau_iso_lut};
   for (int kind = 0; kind < 2; ++kind) {
     IsolationCount& count = isolation_[kind];
     for (const zvj::Cluster& cluster : *lists[kind]) {
-      const uint32_t limit = (*luts[kind])[cluster.eta * 8 / kNEta][std::min<uint32_t>(cluster.et >> 4, 15)];
+      const zvj::Tables& tables = entry.event.in.tables(cluster.eta);
+      const auto& lut = kind ? tables.tau_iso_lut : tables.eg_iso_lut;
+      const uint32_t limit = lut[cluster.eta * 8 / kNEta][std::min<uint32_t>(cluster.et >> 4, 15)];
       ++(cluster.iso ? count.isolated : count.not_isolated);
       count.at_limit += cluster.isolation == limit;
       count.above_limit += cluster.isolation == limit + 1;
@@ -887,6 +955,40 @@ void Bench::report_isolation() {
     if (count.high_et == 0)
       fail_interface(std::string("no ") + count.name + " cluster of ET 256 or more beside its table entry");
   }
+}
+
+// Aimed table writes by table and by offset from the first cycle seen by
+// their column or cluster. A run that requires table_boundaries needs
+// kBoundaryMinimum writes in every class whose boundary user's result
+// depends on the write.
+void Bench::report_table_aims() {
+  const bool required = std::find(required_.begin(), required_.end(), "table_boundaries") != required_.end();
+  uint64_t aimed = 0;
+  for (const auto& kind : boundaries_)
+    for (const BoundaryCount& count : kind) aimed += count.aimed;
+  if (!required && !aimed && !aims_missed_ && table_aims_.empty()) return;
+
+  std::string missing;
+  for (int index = 0; index < kTableKinds; ++index) {
+    const auto& counts = boundaries_[index];
+    const char* name = table_name(static_cast<TableKind>(index));
+    std::printf("zvj_sim: %s writes completing one cycle before, in and one cycle after the first cycle seen by their "
+                "%s: %llu, %llu and %llu, of them changing its result %llu, %llu and %llu\n",
+                name, index < 2 ? "column" : "cluster", static_cast<unsigned long long>(counts[0].aimed),
+                static_cast<unsigned long long>(counts[1].aimed), static_cast<unsigned long long>(counts[2].aimed),
+                static_cast<unsigned long long>(counts[0].sharp), static_cast<unsigned long long>(counts[1].sharp),
+                static_cast<unsigned long long>(counts[2].sharp));
+    for (const BoundaryCount& count : counts)
+      if (required && count.sharp < kBoundaryMinimum) {
+        missing += std::string(missing.empty() ? "" : ", ") + name;
+        break;
+      }
+  }
+  if (!missing.empty())
+    fail_interface("fewer than " + std::to_string(kBoundaryMinimum) +
+                   " table writes at a boundary change their result in a class of " + missing);
+  if (aims_missed_) fail_interface(std::to_string(aims_missed_) + " aimed table writes missed their cycle");
+  if (!table_aims_.empty()) fail_interface(std::to_string(table_aims_.size()) + " aimed table writes met no event");
 }
 
 // Counter reads that met an update of their counter. A run that requires
@@ -1077,9 +1179,12 @@ int Bench::finish() {
   report_isolation();
   report_counter_reads();
   report_flag_reads();
+  report_table_aims();
+  if (!table_write_cycles_.empty())
+    fail_interface(std::to_string(table_write_cycles_.size()) + " expected table writes lie beyond the run");
   for (const std::string& name : required_) {
     if (name == "isolation" || name == "isolation_split" || name == "isolation_share" || name == "races" ||
-        name == "bit_races")
+        name == "bit_races" || name == "table_boundaries")
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())
