@@ -17,7 +17,9 @@ DAQ side.
               |   |              +--> sums ---------------------+
               |   +-- event-info queue -----------------------> frame_tx
               +------ threshold snapshot bank (by event tag) --> every unit
-   APB --> regs --> link_rx (enable, lane enable, thresholds), calib (gains, masks)
+   APB --> regs --> link_rx (enable, lane enable, thresholds)
+             +----> table port --> calib (gains, masks)
+             +----> table port --> eg_tau (isolation tables)
 
 Terms
 -----
@@ -108,6 +110,27 @@ The candidates of centre ``c`` leave jet in the cycle after its window is
 complete plus the pipeline, that is ``WIN_LAT`` cycles after column ``c``
 left calib. The raw 9 x 9 sums and saturated-tower counts leave jet in the
 same cycle as the candidates of their column.
+
+Tables
+------
+
+Each table is held in the unit that reads it: the gains and tower masks in
+calib (``zvj_calib_table``), both isolation tables in eg_tau
+(``zvj_iso_table``, one instance per kind inside ``zvj_eg_tau_iso``). They are
+flops, because every entry has a reset value and each is read once per column
+by one index. regs keeps the address decode and drives one table port per
+unit (``table_req_t``). A write leaves regs one cycle after its APB transfer
+completes and is applied at the end of that cycle. A read request leaves in
+the sample cycle of the APB read, and the unit returns the word from its
+read-data register in the next cycle, where it enters the second stage of
+the read multiplexer in regs.
+
+calib reads the gains and mask bits of a column in the cycle the column
+enters it, ``t+4`` for a column at the lane inputs in cycle ``t``. eg_tau
+reads the isolation row of a centre when the centre's clusters are found,
+``t+16`` for a centre column at the lane inputs in cycle ``t``. With the write
+applied at the end of cycle ``w+1``, this gives the first users ``w-2`` and
+``w-14`` that the interface specification states.
 
 Calibration
 -----------
