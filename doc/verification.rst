@@ -176,6 +176,20 @@ the node's crossings.
        contents, each loaded with CTRL.ENABLE clear and followed by a third
        of the events.
      - ``tables_reload``, ``tables_reload_small``
+   * - ``tables_live``
+     - One table word per event is written with CTRL.ENABLE set, taking the
+       four tables in turn. Each write completes one cycle before, in, or one
+       cycle after the cycle that makes a chosen column (GAIN, TOWER_MASK)
+       or cluster (isolation tables) its first user, with a value that
+       changes that user's result. The model takes per-column tables for
+       such events.
+     - ``tables_live``, ``tables_live_small``
+   * - ``tables_early``
+     - CTRL.ENABLE is cleared during the last frame of a batch, and the first
+       table write completes in the cycle after that frame's ``o_gt_last``.
+       All four tables get random values, then ENABLE is set and the next
+       batch is sent.
+     - ``tables_early``, ``tables_early_small``
    * - ``lane_enable``
      - Three disabled lanes that misbehave (silent, BX ID flip, CRC flip),
        then three enabled lanes of which two send the header, then no lane
@@ -188,7 +202,9 @@ the node's crossings.
      - Reset values of every register and a few table words, writes and
        reads at unmapped addresses and read-only registers, writes with
        random byte strobes read back, STICKY W1C and CTRL byte strobes
-       around link errors, then four events. ``--events`` has no effect.
+       around link errors, then four events. Every table word is then
+       written away from its reset value and read back, and read again after
+       a reset in the middle of a frame. ``--events`` has no effect.
      - ``registers``, ``registers_small``
    * - ``readout``
      - Random events on the node's crossings, with one crossing of the node
@@ -281,6 +297,10 @@ given more than once, and an unknown name fails the run.
        cause (section "STICKY and STATUS reads")
    * - ``isolation_split``
      - isolated and non-isolated clusters occur for both kinds
+   * - ``table_boundaries``
+     - for every table and each of the three write offsets of
+       ``tables_live``, at least 4 writes change their column's or cluster's
+       result in the model
    * - ``isolation_share``
      - each outcome makes up at least 30 % of the clusters of each kind
    * - ``isolation``
