@@ -10,7 +10,8 @@ SIM_SMALL_GRID := ZVJ_N_ETA=16 ZVJ_N_PHI=24
 # The sim build may carry warnings; lint runs separately with -Wall and no waiver.
 SIM_VFLAGS := --cc --exe --build -j 2 -O2 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal --top-module zvj_top -f rtl/zvj.f
-SIM_CFLAGS := -O2 -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)
+SIM_OPT ?= -O2
+SIM_CFLAGS := $(SIM_OPT) -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)
 
 .PHONY: sim sim-test
 

@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Applies each mutant of mutants.tsv to its own copy of the tree and runs the
 # test named in its row. A mutant is killed when that test fails; a build
-# error or a wall-clock time-out is reported and is never a kill.
-# usage: run.sh [ID...]
+# error or a wall-clock time-out is reported and is never a kill. A row with
+# an eqy config in eqy/ is judged by that proof alone.
+# usage: run.sh [--all | ID...], the rows of subset.txt by default
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
+subset=dv/mutants/subset.txt
 work=build/mutants
 mkdir -p "$work"
 if command -v ccache >/dev/null; then
@@ -57,51 +59,103 @@ run_one() {
   fi
   local indent=${text%%[! ]*}
   OLD="$old" NEW="$indent$new" LINE=$line perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEW}\n" }' "$dir/$file"
+  local start=$SECONDS
 
+  # EQUIVALENCE PROOF
+  # The configs read the design as gold/rtl and the mutant as rtl, and every
+  # config of the row must pass.
+  local proofs
+  proofs=$(ls dv/mutants/eqy/"$id".eqy dv/mutants/eqy/"$id"_*.eqy 2>/dev/null)
+  if [ -n "$proofs" ]; then
+    ln -s "$root" "$dir/gold"
+    local proof name
+    for proof in $proofs; do
+      name=$(basename "$proof" .eqy)
+      if ! (cd "$dir" && timeout 900 eqy -f -d "eqy_$name" "$root/$proof" > "eqy_$name.log" 2>&1); then
+        echo "$id NOTEQUIV $file:$line, $name failed, see $dir/eqy_$name.log ($((SECONDS - start)) s)"
+        return
+      fi
+    done
+    rm -rf "$dir"/eqy_*/
+    echo "$id EQUIVALENT $file:$line by eqy ($((SECONDS - start)) s)"
+    return
+  fi
+
+  # BUILD AND TEST
+  # Top-level builds compile the harness without optimisation, because the
+  # compile takes most of a mutant's time and the tests run for seconds.
   local command
   if ! command=$(test_command "$test"); then
     echo "$id ERROR   no test named $test"
     return
   fi
   local binary=${command%% *}
-  if ! make -C "$dir" -s "$binary" > "$dir/build.log" 2>&1; then
+  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 > "$dir/build.log" 2>&1; then
     echo "$id NOBUILD $file:$line, see $dir/build.log"
     return
   fi
+  local built=$SECONDS
   (cd "$dir" && timeout 900 $command > test.log 2>&1)
   local status=$?
+  local times="(build $((built - start)) s, test $((SECONDS - built)) s)"
+  rm -rf "$dir/build"
   if [ $status -eq 124 ]; then
-    echo "$id TIMEOUT $file:$line $test"
+    echo "$id TIMEOUT $file:$line $test $times"
   elif [ $status -ne 0 ]; then
-    echo "$id KILLED  $file:$line by $test"
+    echo "$id KILLED  $file:$line by $test $times"
   else
-    echo "$id SURVIVED $file:$line $test"
+    echo "$id SURVIVED $file:$line $test $times"
   fi
 }
 export -f run_one test_command
 export root work
 
-ids=" $* "
+# ROWS
+# The subset is the lowest-numbered row of every RTL file, so that each unit
+# is reached, and it must match the table.
+rule=$(awk -F '\t' 'NR > 1 && !seen[$2]++ { print $1 }' "$table")
+if [ "${1:-}" = --all ]; then
+  ids=$(tail -n +2 "$table" | cut -f 1)
+  set_name="all $(echo "$ids" | wc -l) rows"
+elif [ $# -gt 0 ]; then
+  ids=$*
+  set_name="rows $*"
+else
+  ids=$(grep -v '^#' "$subset")
+  if [ "$ids" != "$rule" ]; then
+    echo "mutants: $subset is not the lowest-numbered row of every file in $table"
+    exit 1
+  fi
+  set_name="subset of $(echo "$ids" | wc -l) rows, $subset"
+fi
+ids=" $(echo $ids) "
+
+begin=$SECONDS
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
-  if [ "$ids" = "  " ] || [[ "$ids" == *" $id "* ]]; then
+  if [[ "$ids" == *" $id "* ]]; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
 done | xargs -0 -n 6 -P "${MUTANT_JOBS:-2}" bash -c 'run_one "$@"' _ | sort | tee "$work/results.txt"
 
 # SUMMARY
-# A mutant that is not killed must be waived with a reason (at most two) or
-# listed as a known issue until a test kills it.
+# A mutant that is neither killed nor proved equivalent must be waived with a
+# reason (at most two) or listed as a known issue until a test kills it.
 killed=$(grep -c ' KILLED ' "$work/results.txt")
+equivalent=$(grep -c ' EQUIVALENT ' "$work/results.txt")
 total=$(grep -c . "$work/results.txt")
 waived=$(tail -n +2 dv/mutants/waived.tsv | cut -f 1 | sort)
 known=$(awk '$1 == "mutant" { print $2 }' dv/tests/known_issues.txt | sort)
-echo "mutants: $killed of $total killed"
+echo "mutants ($set_name): $killed of $total killed, $equivalent proved equivalent, $((SECONDS - begin)) s with MUTANT_JOBS=${MUTANT_JOBS:-2}"
 status=0
+if [ "$total" -ne "$(echo $ids | wc -w)" ]; then
+  echo "mutants: $total results for $(echo $ids | wc -w) rows asked for"
+  status=1
+fi
 if [ "$(echo "$waived" | grep -c .)" -gt 2 ]; then
   echo "mutants: more than two waived"
   status=1
 fi
-for id in $(grep -v ' KILLED ' "$work/results.txt" | awk '{ print $1 }'); do
+for id in $(grep -v -e ' KILLED ' -e ' EQUIVALENT ' "$work/results.txt" | awk '{ print $1 }'); do
   if echo "$waived" | grep -qx "$id"; then
     echo "mutants: $id waived, $(awk -F '\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/waived.tsv)"
   elif echo "$known" | grep -qx "$id"; then
