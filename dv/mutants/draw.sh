@@ -65,6 +65,7 @@ for spec in "$@"; do
     zvj_frame_tx) test=l1a_readout_small ;;
     zvj_eg_tau*) test=isolation_small ;;
     zvj_regs*) test=registers_small ;;
+    zvj_calib_table | zvj_iso_table) test=tables_live_small ;;
     *) test=random_small_s4 ;;
   esac
 
