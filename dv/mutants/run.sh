@@ -2,7 +2,7 @@
 # Applies each mutant of mutants.tsv to its own copy of the tree and runs the
 # test named in its row. A mutant is killed when that test fails; a build
 # error or a wall-clock time-out is reported and is never a kill. A row with
-# an eqy config in eqy/ is judged by that proof alone.
+# a script in equiv/ is judged by that equivalence proof alone.
 # usage: run.sh [--all | ID...], the rows of subset.txt by default
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -62,22 +62,29 @@ run_one() {
   local start=$SECONDS
 
   # EQUIVALENCE PROOF
-  # The configs read the design as gold/rtl and the mutant as rtl, and every
-  # config of the row must pass.
+  # A script of equiv/ reads the design as gold/rtl from its label gold: and
+  # the mutant as rtl from its label gate:. Yosys matches the two netlists and
+  # proves every matched signal equal by induction, and every script of the
+  # row must pass. eqy is not used: its sat strategy proved a write flag
+  # stuck at 1 equal to the design, and its sby strategy cuts the reset term
+  # of write_en away from the flag it gates.
   local proofs
-  proofs=$(ls dv/mutants/eqy/"$id".eqy dv/mutants/eqy/"$id"_*.eqy 2>/dev/null)
+  proofs=$(ls dv/mutants/equiv/"$id".ys dv/mutants/equiv/"$id"_*.ys 2>/dev/null)
   if [ -n "$proofs" ]; then
     ln -s "$root" "$dir/gold"
     local proof name
     for proof in $proofs; do
-      name=$(basename "$proof" .eqy)
-      if ! (cd "$dir" && timeout 900 eqy -f -d "eqy_$name" "$root/$proof" > "eqy_$name.log" 2>&1); then
-        echo "$id NOTEQUIV $file:$line, $name failed, see $dir/eqy_$name.log ($((SECONDS - start)) s)"
+      name=$(basename "$proof" .ys)
+      if ! (cd "$dir" && timeout 900 yosys -q -l "equiv_$name.log" -p "
+          script $root/$proof gold:gate; flatten; rename -top gold; design -stash gold
+          script $root/$proof gate:; flatten; rename -top gate; design -copy-from gold -as gold gold
+          async2sync; dffunmap; equiv_make gold gate equiv; hierarchy -top equiv
+          equiv_simple -seq 2; equiv_induct -seq 2; equiv_status -assert" > /dev/null 2>&1); then
+        echo "$id NOTEQUIV $file:$line, $name failed, see $dir/equiv_$name.log ($((SECONDS - start)) s)"
         return
       fi
     done
-    rm -rf "$dir"/eqy_*/
-    echo "$id EQUIVALENT $file:$line by eqy ($((SECONDS - start)) s)"
+    echo "$id EQUIVALENT $file:$line by equivalence proof ($((SECONDS - start)) s)"
     return
   fi
 
