@@ -36,6 +36,9 @@ Whole-chip synthesis
 
 ``make synth`` ran on revision d72ea7f, whose RTL is that of revision
 3e820fb, in 1 hour 47 minutes and 5.5 GB on two cores beside two layouts.
+That RTL held every table in zvj_regs. The tables have since moved into
+zvj_calib and zvj_eg_tau, and the whole chip has not been synthesized again,
+so the zvj_regs, zvj_calib and zvj_eg_tau rows below are of the earlier RTL.
 
 .. csv-table::
    :header: unit, cells, worst setup slack (ps), worst path
@@ -104,7 +107,7 @@ end to end.
      - ``link_rx``
      - none
    * - zvj_calib
-     - 38,310
+     - 42,653 with its tables
      - ``calib``
      - none
    * - zvj_jet
@@ -115,7 +118,8 @@ end to end.
    * - zvj_eg_tau
      - 78,891
      - ``eg_tau_strip`` (17,300), ``eg_tau_window`` (37,500),
-       ``eg_tau_iso`` (23,013)
+       ``eg_tau_iso`` (17,293 without its tables), ``iso_table`` (18,261,
+       serves both isolation tables)
      - 503 (column info, thresholds)
    * - zvj_sums
      - 62,724
@@ -131,7 +135,7 @@ end to end.
      - ``readout``
      - none
    * - zvj_regs
-     - 41,067 before the pipelined read
+     - 7,650
      - ``regs``
      - none
    * - zvj_sort
@@ -144,6 +148,13 @@ end to end.
 
 Cell counts
 -----------
+
+The counts of zvj_calib, ``eg_tau_iso``, ``iso_table`` and zvj_regs are of
+revision d50b7cf, after the tables moved beside their readers, and the others
+are of earlier revisions whose RTL those units still have. The move took
+zvj_regs from 41,067 cells to 7,650 and from about 5,000 port bits to 390,
+and ``eg_tau_iso`` from about 6,700 port bits to about 2,700 plus the ports
+of its two cut tables.
 
 The cells of the table above come from the synthesis step of the flow, with
 ``ZVJ_RUN=name bash syn/synth.sh`` for one run and
@@ -196,14 +207,18 @@ after routing, fillers excluded.
    ``sort_jet_rank``, "14,896", "1,634", 46 %, "14,951 of 14,951", 0, +426.5 / 0, +361.9 / 0, +905.8 / 0, +288.1 / 0, pass, d72ea7f
    ``sort_clu_net``, "23,859", "3,608", 47 %, "23,105 of 23,105", 0, "+1,003.5 / 0", +43.0 / 0, "+1,428.0 / 0", +16.0 / 0, pass, 69048af
    ``mht_vector``, "27,728", "3,580", 46 %, "26,866 of 26,866", 0, +286.9 / 0, +54.0 / 0, "+1,028.3 / 0", +21.5 / 0, pass, 269dfb1
+   ``regs``, "8,084", "1,148", 47 %, "7,718 of 7,718", 0, +691.5 / 0, +90.4 / 0, "+1,217.8 / 0", +38.4 / 0, pass, d50b7cf
+   ``readout``, "36,815 and 4 macros", "15,220", 31 %, "33,729 of 33,729", 0, +912.6 / 0, +59.6 / 0, "+1,296.3 / 0", -6.7 / -13.0, FAIL, 6306c94
 
 ``frame_tx`` ran without a hold margin, and ``cordic`` and ``jet_strip``
 with a hold uncertainty of 40 ps and a 20 ps margin. Both are stricter than
 the SDC now in use, and the RTL of those units has not changed since. The
 RTL of every run above is that of revision 3e820fb.
 
-``eg_tau_iso`` did not finish (section "Run log"), and the other runs of
-``syn/pnr_runs.txt`` have not been made, so ``make pnr-report`` fails.
+``readout`` misses hold at BC by 6.7 ps (section "Run log"). The runs
+``jet_window``, ``eg_tau_window``, ``sort_jet`` and ``sort_clu`` have not
+been made, and ``calib``, ``eg_tau_iso`` and ``iso_table`` not to the end, so
+``make pnr-report`` fails.
 
 Run log
 -------
@@ -221,15 +236,26 @@ Run times and peak memory of the passing runs:
   3.0 GB on three cores.
 * ``sort_clu_net`` took 93 minutes and 8.3 GB, and ``mht_vector`` 48
   minutes and 8.7 GB on five cores.
+* ``regs`` took 43 minutes and 3.2 GB on two cores, and ``readout`` 2 hours
+  25 minutes and 15.0 GB on four cores, most of it in detailed routing.
+
+The first ``readout`` attempt routed every net with no DRC violation and met
+setup at both corners, but missed hold at BC by 6.7 ps (TNS -13.0 ps). The
+failing endpoints are write-data pins of the object ring macros
+(``fakeram7_256x256``), whose library hold time is 50 ps and whose clock pins
+sit at the end of a long clock tree branch. Hold is repaired at the WC corner
+with a 10 ps margin, and the BC clock skew to the macros ate it after
+routing. A second attempt has not been made.
 
 The earlier ``link_rx`` attempts missed hold at BC or stopped at the flow's
 limit of hold buffers, because inputs were timed against the ideal clock
 edge and hold carried the 40 ps of jitter. Both were changed in
 ``syn/zvj.sdc`` before the passing run.
 
-Both attempts at ``eg_tau_iso`` were killed by the out-of-memory killer in
-the first pass of detailed routing, each beside another layout on this 23 GB
-machine:
+Before the tables moved beside their readers, both attempts at
+``eg_tau_iso`` were killed by the out-of-memory killer in the first pass of
+detailed routing, each beside another layout on this 23 GB machine. The run
+then took both isolation tables as about 4,100 port bits:
 
 .. list-table::
    :header-rows: 1
@@ -255,8 +281,9 @@ Gate-level runs
 (``make gatesim-synth``). The netlist was synthesized on revision 6d00462,
 with 533,277 cells, 4 of them RAM macros, in 46 minutes and 2.5 GB. The
 RTL, the flow configuration, the SDC and the synthesis script had not
-changed by revision 3e820fb, so it is the netlist of that RTL. The runs
-below were made on revision af63cd0.
+changed by revision 3e820fb, so it is the netlist of that RTL, from before
+the tables moved into zvj_calib and zvj_eg_tau. The runs below were made on
+revision af63cd0 and have not been repeated on the current RTL.
 
 ``make gatesim-compare`` runs the harness on the netlist with the
 platform's combinational cell models, the RAM macro models and the plain
