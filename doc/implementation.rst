@@ -151,10 +151,10 @@ Cell counts
 
 The counts of zvj_calib, ``eg_tau_iso``, ``iso_table`` and zvj_regs are of
 revision d50b7cf, after the tables moved beside their readers, and the others
-are of earlier revisions whose RTL those units still have. The move took
-zvj_regs from 41,067 cells to 7,650 and from about 5,000 port bits to 390,
-and ``eg_tau_iso`` from about 6,700 port bits to about 2,700 plus the ports
-of its two cut tables.
+are of earlier revisions whose RTL those units still have. zvj_regs had
+41,067 cells before its read was pipelined and the tables left it, and the
+move took it from about 5,100 port bits to 390. ``eg_tau_iso`` went from
+about 6,700 port bits to about 2,700 plus the ports of its two cut tables.
 
 The cells of the table above come from the synthesis step of the flow, with
 ``ZVJ_RUN=name bash syn/synth.sh`` for one run and
