@@ -229,7 +229,9 @@ void Bench::tick() {
   std::optional<ApbOp> completed;
   sample_apb(rst_n, completed);
   LinkEvent closed;
+  const bool was_open = link_.open();
   const bool closing = link_.step(cycle, rst_n, traffic_, regs_, closed);
+  note_reset(cycle, rst_n, !was_open && link_.open());
   if (closing) {
     Expected entry;
     entry.event = closed;
@@ -438,6 +440,7 @@ void Bench::frame_done() {
   }
   if (ring_.size() > kRingSlots + 2) ring_.pop_front();
   check_accuracy(entry);
+  if (reopen_cycles_.erase(entry.event.open_cycle) && options_.compare) ++reopened_compared_;
   const int latency = static_cast<int>(cycle_ - entry.event.trailer_cycle);
   ++latency_[latency];
   if (first_latency_ < 0) first_latency_ = latency;
@@ -521,6 +524,69 @@ void Bench::judge_aims(const Expected& entry) {
     put_table_word(other.column_tab[aim.user_slot - first], aim.address, aim.offset <= 0 ? write->before : write->after);
     if (zvj::run_event(other).frame != entry.out.frame) ++count.sharp;
   }
+}
+
+// RESETS IN FLIGHT
+
+bool Bench::header_at_inputs(uint64_t cycle) const {
+  int headers = 0;
+  for (int lane = 0; lane < kNPhi; ++lane)
+    headers += traffic_.valid(cycle, lane) && (traffic_.data(cycle, lane) >> 16) == kHeaderMarker;
+  return 2 * headers > kNPhi;
+}
+
+void Bench::note_reset(uint64_t cycle, bool rst_n, bool opened) {
+  const uint64_t span = kTrailerSlot + kSpecLatency;
+  if (header_at_inputs(cycle)) latest_header_ = cycle;
+  if (!rst_n) {
+    const bool in_flight = latest_header_ && cycle - *latest_header_ <= span &&
+                           (cycle == *latest_header_ || latest_open_ == latest_header_);
+    if (!was_reset_ && in_flight) {
+      ++reset_offsets_[static_cast<int>(cycle - *latest_header_)];
+      ++offset_resets_;
+      reopen_due_ = true;
+    }
+    latest_open_.reset();
+    return;
+  }
+  if (reopen_due_ && opened) {
+    ++reopened_;
+    reopen_cycles_.insert(cycle);
+  }
+  reopen_due_ = false;
+  if (opened) latest_open_ = cycle;
+}
+
+void Bench::report_reset_offsets() {
+  const bool required = std::find(required_.begin(), required_.end(), "reset_offsets") != required_.end();
+  if (!required && !offset_resets_) return;
+
+  const int span = kTrailerSlot + kSpecLatency;
+  int hit = 0;
+  int first_missed = -1;
+  uint64_t fewest = UINT64_MAX;
+  for (int offset = 0; offset <= span; ++offset) {
+    const auto found = reset_offsets_.find(offset);
+    const uint64_t count = found == reset_offsets_.end() ? 0 : found->second;
+    hit += count > 0;
+    fewest = std::min(fewest, count);
+    if (!count && first_missed < 0) first_missed = offset;
+  }
+  std::printf("zvj_sim: resets in flight: %llu resets 0 to %d cycles after a header slot, %d of %d offsets hit, "
+              "fewest %llu per offset\n",
+              static_cast<unsigned long long>(offset_resets_), span, hit, span + 1,
+              static_cast<unsigned long long>(fewest));
+  std::printf("zvj_sim: resets in flight: %llu followed by a frame opening in the first cycle after them, %llu of "
+              "those frames compared\n",
+              static_cast<unsigned long long>(reopened_), static_cast<unsigned long long>(reopened_compared_));
+  if (!required) return;
+  if (first_missed >= 0)
+    fail_interface("no reset " + std::to_string(first_missed) + " cycles after a header slot");
+  if (reopened_ < offset_resets_)
+    fail_interface(std::to_string(offset_resets_ - reopened_) + " resets in flight not followed by a frame opening");
+  if (reopened_compared_ < offset_resets_)
+    fail_interface(std::to_string(offset_resets_ - reopened_compared_) +
+                   " frames opened after a reset in flight were not compared");
 }
 
 bool Bench::last_beat_now() const {
@@ -1180,11 +1246,12 @@ int Bench::finish() {
   report_counter_reads();
   report_flag_reads();
   report_table_aims();
+  report_reset_offsets();
   if (!table_write_cycles_.empty())
     fail_interface(std::to_string(table_write_cycles_.size()) + " expected table writes lie beyond the run");
   for (const std::string& name : required_) {
     if (name == "isolation" || name == "isolation_split" || name == "isolation_share" || name == "races" ||
-        name == "bit_races" || name == "table_boundaries")
+        name == "bit_races" || name == "table_boundaries" || name == "reset_offsets")
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())

@@ -275,6 +275,22 @@ class Bench {
   std::set<uint64_t> table_write_cycles_;
   std::array<std::array<BoundaryCount, 3>, kTableKinds> boundaries_{};
   uint64_t aims_missed_ = 0;
+
+  // RESETS IN FLIGHT
+  // Offsets count from the latest header slot at the lane inputs to the
+  // last beat of its frame. Past the header slot itself the frame must have
+  // opened there.
+  bool header_at_inputs(uint64_t cycle) const;
+  void note_reset(uint64_t cycle, bool rst_n, bool opened);
+  void report_reset_offsets();
+  std::optional<uint64_t> latest_header_;
+  std::optional<uint64_t> latest_open_;
+  std::map<int, uint64_t> reset_offsets_;
+  uint64_t offset_resets_ = 0;
+  bool reopen_due_ = false;
+  uint64_t reopened_ = 0;  // a frame opened in the first cycle after the reset
+  uint64_t reopened_compared_ = 0;
+  std::set<uint64_t> reopen_cycles_;
 };
 
 bool run_scenario(Bench& bench, const Options& options);

@@ -1,5 +1,6 @@
 #include <functional>
 #include <iostream>
+#include <numeric>
 
 #include "zvj_bench.h"
 #include "zvj_gen.h"
@@ -1453,6 +1454,50 @@ class Scenario {
     for (int event = 1; event < third; ++event) send(plan(random_event()), random_gap());
   }
 
+  // Short resets at every cycle from the header slot of a frame to its last
+  // beat, stepping the offset by a stride prime to the span, so each offset is
+  // met once in the first span resets. Frames follow the one opened right after
+  // a reset until its last beat has passed, so the next reset never cuts it.
+  void reset_sweep() {
+    const int span = kTrailerSlot + kSpecLatency + 1;
+    const int resets = std::max(options_.events, span);
+    int stride = static_cast<int>(uniform(rng_, 1, span - 1));
+    while (std::gcd(stride, span) != 1) ++stride;
+    int offset = static_cast<int>(uniform(rng_, span));
+
+    send(plan(rich_event()));
+    for (int index = 0; index < resets; ++index) {
+      const uint64_t start = send(plan(rich_event()), short_gap());
+      const uint32_t draw = uniform(rng_, 10);
+      const uint64_t cycles = draw < 7 ? 1 : draw < 9 ? 2 : 3;
+      bench_.reset_at(start + offset, cycles);
+      const uint64_t reopen = send_at(plan(rich_event()), start + offset + cycles);
+      while (cursor_ <= reopen + span) send(plan(rich_event()), short_gap());
+      if (uniform(rng_, 2)) send(plan(rich_event()), short_gap());
+
+      if (index + 1 < span)
+        offset = (offset + stride) % span;
+      else
+        offset = static_cast<int>(uniform(rng_, span));
+    }
+  }
+
+  uint32_t short_gap() { return uniform(rng_, 4) ? 0 : uniform(rng_, 1, 5); }
+
+  // Events with jets, e/gamma and tau clusters and nonzero sums under the
+  // reset thresholds and tables, drawn again when the model finds one missing
+  zvj::EventIn rich_event() {
+    zvj::EventIn in = random_event();
+    for (int draw = 0; draw < 16; ++draw) {
+      const zvj::EventOut out = zvj::run_event(in);
+      const zvj::Sums& sums = out.sums;
+      if (!out.jets.empty() && !out.eg.empty() && !out.tau.empty() && sums.et_total && sums.ht && sums.met && sums.mht)
+        break;
+      in = random_event();
+    }
+    return in;
+  }
+
   void write_random_tables(uint64_t cycle) {
     for (int eta = 0; eta < kNEta; ++eta)
       bench_.apb_write(cycle, reg::kGain + 4 * eta, uniform(rng_, 0x200, 0x800) | (uniform(rng_, 0x200, 0x800) << 16));
@@ -1846,6 +1891,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"gaps", [&] { scenario.gaps(); }},
       {"thresholds", [&] { scenario.thresholds(); }},
       {"reset", [&] { scenario.reset(); }},
+      {"reset_sweep", [&] { scenario.reset_sweep(); }},
       {"tables", [&] { scenario.tables(); }},
       {"tables_early", [&] { scenario.tables_early(); }},
       {"tables_live", [&] { scenario.tables_live(); }},

@@ -60,10 +60,14 @@ Checks and reports:
                            outcome in at least 30 % of the clusters of each
                            kind), isolation (isolation_split, and
                            clusters at and one above their table entry, also
-                           at ET 256 or more) or table_boundaries (for every
+                           at ET 256 or more), table_boundaries (for every
                            table, 4 writes completing one cycle before, in
                            and one cycle after the first cycle seen by their
-                           column or cluster, each changing its result)
+                           column or cluster, each changing its result) or
+                           reset_offsets (a reset at every cycle from the
+                           header slot of a frame to its last beat, each
+                           followed by a frame opening in the first cycle
+                           after it and compared)
 Registers, written after reset and before the first event:
   --reg NAME=VALUE         a register, a table word NAME[i], or every word of
                            a table (JET_SEED=10, EG_ISO_LUT[17]=0x40)
