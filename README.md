@@ -23,7 +23,8 @@ ASAP7 reference flow) and one synchronous active-low reset.
    +--> global trigger frame (o_gt_*)
    +--> zvj_readout --> AXI4-Stream DAQ (o_daq_*), o_busy  <-- L1A
 
- APB4 --> zvj_regs (control, thresholds, tables, counters)
+ APB4 --> zvj_regs (control, thresholds, counters)
+            +--> table ports --> zvj_calib (gains, masks), zvj_eg_tau (isolation)
 ```
 
 ## Features
@@ -44,7 +45,8 @@ ASAP7 reference flow) and one synchronous active-low reset.
   derandomizer entries, slot expiry and the refused window are parameters
   of zvj_readout.
 - APB4 register block with zero-wait writes and two-wait reads, and a C
-  header (`sw/zvj_regs.h`).
+  header (`sw/zvj_regs.h`). Each table is held in the unit that reads it and
+  is written and read back through one narrow table port per unit.
 
 The documents are in `doc/`:
 
@@ -113,10 +115,11 @@ with the machine to itself took 37 minutes.
 
 The units are laid out at 16 x 24, by submodule where a unit is large
 (implementation notes, sections "Units and cuts" and "Layout results"). Of
-the 22 runs of `syn/pnr_runs.txt`, the 14 below pass (`make pnr`, figures
-from `make pnr-report`). Each routes every net with no DRC violation and no
-negative slack at the WC or BC corner. Slacks are in ps, and cells are
-standard cells after routing, fillers excluded.
+the 23 runs of `syn/pnr_runs.txt`, 15 pass and `readout` fails (`make pnr`,
+figures from `make pnr-report`). A pass routes every net with no DRC
+violation and no negative slack at the WC or BC corner. Slacks are in ps,
+and cells are standard cells after routing, fillers excluded. The RTL of
+every run is that of this revision.
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
@@ -134,6 +137,8 @@ standard cells after routing, fillers excluded.
 | `sort_jet_rank` | 14,896 | 46 % | +426.5 | +288.1 | d72ea7f |
 | `sort_clu_net` | 23,859 | 47 % | +1,003.5 | +16.0 | 69048af |
 | `mht_vector` | 27,728 | 46 % | +286.9 | +21.5 | 269dfb1 |
+| `regs` | 8,084 | 47 % | +691.5 | +38.4 | d50b7cf |
+| `readout` (fails) | 36,815 and 4 macros | 31 % | +912.6 | -6.7 | 6306c94 |
 
 ## Known issues
 
