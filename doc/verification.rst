@@ -171,6 +171,13 @@ the node's crossings.
        30-cycle reset in an idle gap with a read in the first cycle after it
        and L1As in and after it, and a one-cycle reset early in a frame.
      - ``reset``, ``reset_small``
+   * - ``reset_sweep``
+     - Frames back to back or with small random gaps, rich in jets, clusters
+       and sums, with short resets (mostly one cycle, some of two or three)
+       at every cycle from a frame's header slot to its last ``o_gt`` beat.
+       The offset moves by a seed-chosen stride that shares no factor with
+       the span, and a frame opens in the first cycle after each reset.
+     - ``reset_sweep``, ``reset_sweep_small``
    * - ``tables``
      - Three rounds of random GAIN, TOWER_MASK, EG_ISO_LUT and TAU_ISO_LUT
        contents, each loaded with CTRL.ENABLE clear and followed by a third
@@ -297,6 +304,10 @@ given more than once, and an unknown name fails the run.
        cause (section "STICKY and STATUS reads")
    * - ``isolation_split``
      - isolated and non-isolated clusters occur for both kinds
+   * - ``reset_offsets``
+     - every offset from the header slot to the last frame beat met a reset,
+       and every reset was followed by a frame that opened in the next cycle
+       and was compared
    * - ``table_boundaries``
      - for every table and each of the three write offsets of
        ``tables_live``, at least 4 writes change their column's or cluster's
@@ -603,3 +614,38 @@ notes, section "Readout proofs").
 
 In the CI run of revision 8298cb8 the longest proofs were
 ``sort_topk.n4k3`` (87 seconds) and ``readout.content`` (83 seconds).
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line RTL faults as old text, new text
+and the test that should kill each, named before the row is run. The rows
+are drawn by ``dv/mutants/draw.sh FILE[@SECTION]:COUNT...``, which picks
+lines of a file with ``shuf`` and applies the first operator of a fixed list
+that matches the line: a dropped reset or valid term, a flipped compare, an
+off-by-one bound or pipeline tap, a swapped logic or arithmetic operator and
+a flipped constant. It keeps the table at half control and half data, and
+the table is committed before any of its rows is run. A row leaves the
+table only if it does not build or its line is gone.
+
+``dv/mutants/run.sh`` applies each row to its own copy of the tree and runs
+its test. A build error or a wall-clock time-out is reported and is never a
+kill. A row with a script in ``dv/mutants/equiv/`` is judged by an
+equivalence proof alone: Yosys reads the design and the mutant, matches the
+two netlists (``equiv_make``) and proves every matched signal equal
+(``equiv_simple`` and ``equiv_induct``, with ``equiv_status -assert``). We
+do not use eqy for this. Its ``sat`` strategy proved a write flag stuck at 1
+equal to the design, and its ``sby`` strategy judges each partition apart,
+so it cut the reset term of ``write_en`` away from the flag it gates and
+failed an equivalent row. The Yosys script was checked against three
+mutants that are not equivalent, and fails each.
+
+``make mutants`` (CI) runs the rows of ``dv/mutants/subset.txt``, the
+lowest-numbered row of every RTL file, and ``make mutants-all`` runs every
+row. A row that is neither killed nor proved equivalent fails the run
+unless it is waived in ``dv/mutants/waived.tsv`` (two rows at most, each
+with its reason) or listed with its reason in ``dv/tests/known_issues.txt``.
+Rows that survived the test first named and were killed by a test added
+later name that test: m40 and m69 (``reset_sweep_small``) and m85
+(``thresholds_small``, the only scenario that changes TAU_SEED between
+events).
