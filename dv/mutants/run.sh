@@ -118,9 +118,9 @@ export -f run_one test_command
 export root work
 
 # ROWS
-# The subset is the lowest-numbered row of every RTL file, so that each unit
-# is reached, and it must match the table.
-rule=$(awk -F '\t' 'NR > 1 && !seen[$2]++ { print $1 }' "$table")
+# The subset is the lowest-numbered row of every unit, the RTL files that
+# share the word after zvj_ in their name, and it must match the table.
+rule=$(awk -F '\t' 'NR > 1 { split($2, word, /[\/_.]/) } NR > 1 && !seen[word[3]]++ { print $1 }' "$table")
 if [ "${1:-}" = --all ]; then
   ids=$(tail -n +2 "$table" | cut -f 1)
   set_name="all $(echo "$ids" | wc -l) rows"
@@ -130,7 +130,7 @@ elif [ $# -gt 0 ]; then
 else
   ids=$(grep -v '^#' "$subset")
   if [ "$ids" != "$rule" ]; then
-    echo "mutants: $subset is not the lowest-numbered row of every file in $table"
+    echo "mutants: $subset is not the lowest-numbered row of every unit in $table"
     exit 1
   fi
   set_name="subset of $(echo "$ids" | wc -l) rows, $subset"
