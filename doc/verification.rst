@@ -641,8 +641,10 @@ failed an equivalent row. The Yosys script was checked against three
 mutants that are not equivalent, and fails each.
 
 ``make mutants`` (CI) runs the rows of ``dv/mutants/subset.txt``, the
-lowest-numbered row of every RTL file, and ``make mutants-all`` runs every
-row. A row that is neither killed nor proved equivalent fails the run
+lowest-numbered row of every unit (the RTL files that share the word after
+``zvj_``), and ``make mutants-all`` runs every row. One row per file took
+13 minutes on two cores, too much of the CI budget. Mutant builds compile
+the harness at ``-O0`` (``SIM_OPT``), which about halves a build. A row that is neither killed nor proved equivalent fails the run
 unless it is waived in ``dv/mutants/waived.tsv`` (two rows at most, each
 with its reason) or listed with its reason in ``dv/tests/known_issues.txt``.
 Rows that survived the test first named and were killed by a test added
