@@ -142,24 +142,22 @@ every run is that of this revision.
 
 ## Known issues
 
-- The layout is not complete. `calib`, `jet_window`, `eg_tau_window`,
-  `readout`, `regs`, `sort_jet` and `sort_clu` have not been made (about
-  264,000 cells before layout, some 17 hours of runs here one at a time), so
-  `make pnr-report` fails.
-- `eg_tau_iso` misses its layout. Both attempts, at 5 % and 9 % utilisation,
-  were killed by the out-of-memory killer in the first pass of detailed
-  routing (implementation notes, section "Run log"). Most of its about 6,700
-  port bits are the two isolation tables, so taking the tables from
-  registers inside the run, or one run per cluster kind, would need far
-  fewer pins.
+- The layout is not complete. `jet_window`, `eg_tau_window`, `sort_jet` and
+  `sort_clu` have not been made (about 154,000 cells before layout), and
+  `calib`, `eg_tau_iso` and `iso_table`, laid out again after the tables
+  moved beside their readers, had not finished when this revision was
+  made, so `make pnr-report` fails.
+- `readout` misses hold at BC by 6.7 ps (TNS -13.0 ps) in its first
+  attempt, at the write-data pins of the object ring macros, whose clock
+  pins sit at the end of a long clock tree branch. Setup, routing and DRC
+  pass (implementation notes, section "Run log").
 - About 260, 500 and 350 cells of zvj_jet, zvj_eg_tau and zvj_sums (column
   info, thresholds, the tag line beside the CORDIC) sit in no layout run, and
   paths through a cut instance are timed only in pieces against the port
   budget.
-- zvj_regs has 64,637 cells in the whole-chip run, mostly the table flops
-  with their write logic and the saturating counters. The pipelined register
-  read took it from 84,093 to 63,752 cells at 64 x 72
-  (`bash syn/synth.sh zvj_regs`, revisions 3812283 and 315b23a).
+- The whole-chip synthesis (`make synth`) and the gate-level runs
+  (`make gatesim`) are of the RTL from before the tables moved into
+  zvj_calib and zvj_eg_tau, and have not been repeated.
 - The gate-level compare run has no saturated tower, link error or BX split,
   and no cluster of ET 256 or more beside an isolation table entry.
 - `bit_race` aims its reads with the harness's own delays, so its race counts
@@ -174,3 +172,9 @@ every run is that of this revision.
   kind. The `tables_mixed` tests isolate about half, but their clusters reach
   few ET bins. None of ET 256 or more lies beside a table entry, and at
   64 x 72 only 54 e/gamma and 77 tau table entries of 128 see both outcomes.
+- Seven mutants survive their tests and are listed with their reasons in
+  `dv/tests/known_issues.txt`. m51, m54, m60 and m68 look equivalent, but
+  the proof cannot use the invariant that makes them so. m63 mutates a slice
+  that Verilator drops and slang refuses. m64 needs two filled sort entries
+  with equal keys, which no legal input makes. m71 (the MET store rewritten
+  with the held CORDIC output) is a real gap: no test shows it wrong.
