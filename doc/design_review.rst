@@ -66,8 +66,9 @@ and the unit testbenches in ``dv/unit/``.
        top-8 of 36.
      - serious
      - Sorting gets 19 cycles, lists held by T+37, last beat at T+42.
-     - ``latency`` (constant figure), sort testbench; timing of the sorter
-       is listed under known issues until synthesis has run
+     - ``latency`` (constant figure), sort testbench, whole-chip synthesis
+       (zvj_sort at +1,325 ps), layouts ``sort_jet_net``, ``sort_jet_rank``
+       and ``sort_clu_net``
    * - The CORDIC latency appeared as 16 and as 18 cycles.
      - minor
      - At most 13 iterations and 16 cycles.
