@@ -66,7 +66,7 @@ for latches, loops, undriven and multiply driven nets), `make test`
 (reference model self-check, unit testbenches, all top-level tests, register
 header check), `make coverage`, `make formal` (SymbiYosys),
 `make formal-sva` (the same properties as SVA in Verilator) and
-`make mutants`.
+`make mutants` (one mutant per unit, `make mutants-all` runs every row).
 
 After `make test` the harness can be run by hand:
 
@@ -91,22 +91,22 @@ implementation notes (section "Flow").
 ## Measured results
 
 The CI figures are from `make ci` (`.ci/run` on a clean clone) on revision
-8298cb8, where all 90 top-level tests pass. That run took 42 minutes beside
-two layouts and the end of a whole-chip synthesis, and an earlier CI run
-with the machine to itself took 37 minutes.
+bf261a0, where all 96 top-level tests pass. Later revisions changed only the
+mutant subset that CI runs and the documents. That run took CIMIN minutes
+beside two layouts, with the mutant stage on one row per RTL file (37 rows).
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
-| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | 8298cb8 |
-| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered | 8298cb8 |
-| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | 8298cb8 |
-| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules | 8298cb8 |
-| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | 8298cb8 |
-| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.068 GeV (1.750 GeV against 1.682 GeV, `readout_too_old_small`), so every event is at least 0.185 GeV inside the limit. MHT stays inside the same limit | 8298cb8 |
-| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,778), 100.0 % of branches (515), 32 of 32 cover points hit | 8298cb8 |
+| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | bf261a0 |
+| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered | bf261a0 |
+| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | bf261a0 |
+| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules | bf261a0 |
+| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | bf261a0 |
+| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.068 GeV (1.750 GeV against 1.682 GeV, `readout_too_old_small`), so every event is at least 0.185 GeV inside the limit. MHT stays inside the same limit | bf261a0 |
+| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,815), 100.0 % of branches (534), 32 of 32 cover points hit | bf261a0 |
 | the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") | 5024039 |
-| sorter and readout properties | `make formal` | all seven proofs pass, five of them unbounded (verification notes, section "Formal proofs") | 8298cb8 |
-| mutants | `make mutants` | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waived.tsv`). Three rows whose lines left their files (m02, m15, m27) were replaced by m31 to m33 | 8298cb8 |
+| sorter and readout properties | `make formal` | all seven proofs pass, five of them unbounded (verification notes, section "Formal proofs") | bf261a0 |
+| mutants | `make mutants-all` and `make mutants` | 83 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank, where no other line matches an operator: 70 killed, 4 proved equivalent, 2 waived (`dv/mutants/waived.tsv`), 7 listed as known issues. Rows m01 to m77 ran in full on revision 8c70f54, whose RTL predates the table move, and the rows of the files the move changed, m78 to m86, the equivalence proofs and the rows whose test changed ran again on this RTL (verification notes, section "Mutants") | 8c70f54, bf261a0 |
 | 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +609 ps, 1,255,107 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d72ea7f |
 | gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 6d00462) | every event and record of `gatesim_stimulus_small` matched the model | af63cd0 |
 | known outputs after reset from X | `make gatesim-reset` (same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | af63cd0 |
