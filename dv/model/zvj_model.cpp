@@ -77,11 +77,12 @@ WindowSum window_sum(const CalEvent& cal, int eta, int phi, int radius) {
   return sum;
 }
 
-uint32_t iso_lookup(const std::array<std::array<uint16_t, 16>, 8>& lut, int eta, int n_eta,
-                    uint32_t cluster_et) {
-  const int eta_bin = eta * 8 / n_eta;
-  const uint32_t et_bin = std::min<uint32_t>(cluster_et >> 4, 15);
-  return lut[eta_bin][et_bin];
+// Judges a cluster whose ET, position and isolation are set
+void judge_isolation(const std::array<std::array<uint16_t, 16>, 8>& lut, int n_eta, Cluster& cluster) {
+  cluster.eta_bin = cluster.eta * 8 / n_eta;
+  cluster.et_bin = static_cast<int>(std::min<uint32_t>(cluster.et >> 4, 15));
+  cluster.limit = lut[cluster.eta_bin][cluster.et_bin];
+  cluster.iso = cluster.isolation <= cluster.limit;
 }
 
 uint64_t pack_jet(const Jet& jet) {
@@ -344,7 +345,7 @@ void find_eg(const CalEvent& cal, const Thresholds& thr, const EventIn& in,
       cluster.phi = phi;
       cluster.et = et;
       cluster.isolation = isolation;
-      cluster.iso = isolation <= iso_lookup(in.tables(eta).eg_iso_lut, eta, cal.n_eta, et);
+      judge_isolation(in.tables(eta).eg_iso_lut, cal.n_eta, cluster);
       cluster.fg = (seed.fg & 1) != 0;
       clusters.push_back(cluster);
     }
@@ -376,7 +377,7 @@ void find_tau(const CalEvent& cal, const Thresholds& thr, const EventIn& in,
       cluster.phi = phi;
       cluster.et = et;
       cluster.isolation = isolation;
-      cluster.iso = isolation <= iso_lookup(in.tables(eta).tau_iso_lut, eta, cal.n_eta, et);
+      judge_isolation(in.tables(eta).tau_iso_lut, cal.n_eta, cluster);
       cluster.fg = (seed.fg & 2) != 0;
       clusters.push_back(cluster);
     }

@@ -91,6 +91,8 @@ struct Cluster {
   int eta = 0, phi = 0;
   bool iso = false, fg = false;
   uint32_t isolation = 0;  // value compared with the table, 16 bits
+  int eta_bin = 0, et_bin = 0;  // isolation table entry it was judged by
+  uint32_t limit = 0;           // that entry's value
 };
 
 struct Sums {
