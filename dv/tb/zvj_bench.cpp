@@ -980,7 +980,63 @@ void Bench::tally_isolation(const Expected& entry) {
       // ET bin 15 is reached by clamping here, not by ET >> 4
       if (cluster.et >= 256 && cluster.et < zvj::kClusterEtMax)
         count.high_et += cluster.isolation == limit || cluster.isolation == limit + 1;
+
+      const auto note = [&cluster](EntryOutcomes& outcomes) {
+        ++(cluster.iso ? outcomes.isolated : outcomes.not_isolated);
+        outcomes.at_limit += cluster.isolation == cluster.limit;
+        outcomes.above_limit += cluster.isolation == cluster.limit + 1;
+      };
+      note(entries_[kind][16 * cluster.eta_bin + cluster.et_bin]);
+      if (cluster.et >= 256 && cluster.et < zvj::kClusterEtMax) note(clamped_[kind][cluster.eta_bin]);
     }
+  }
+}
+
+// A run that requires isolation_entries needs both outcomes in every entry
+// of both tables, and in every eta bin among clusters that reach ET bin 15
+// by the clamp. The entry is the one the model judged the cluster by.
+void Bench::report_isolation_entries() {
+  if (std::find(required_.begin(), required_.end(), "isolation_entries") == required_.end()) return;
+  const char* names[2] = {"e/gamma", "tau"};
+  for (int kind = 0; kind < 2; ++kind) {
+    const auto both = [](const EntryOutcomes& outcomes) { return outcomes.isolated && outcomes.not_isolated; };
+    const auto boundary = [](const EntryOutcomes& outcomes) { return outcomes.at_limit && outcomes.above_limit; };
+    int complete = 0;
+    int sharp = 0;
+    uint64_t fewest = UINT64_MAX;
+    std::string missing;
+    int missed = 0;
+    for (int entry = 0; entry < 128; ++entry) {
+      const EntryOutcomes& outcomes = entries_[kind][entry];
+      complete += both(outcomes);
+      sharp += boundary(outcomes);
+      fewest = std::min({fewest, outcomes.isolated, outcomes.not_isolated});
+      if (both(outcomes) || missed++ >= 4) continue;
+      missing += std::string(missing.empty() ? "" : ", ") + "eta bin " + std::to_string(entry / 16) + " ET bin " +
+                 std::to_string(entry % 16) + " (" + std::to_string(outcomes.isolated) + " isolated, " +
+                 std::to_string(outcomes.not_isolated) + " not)";
+    }
+    int clamped = 0;
+    int clamped_sharp = 0;
+    std::string clamped_missing;
+    for (int eta_bin = 0; eta_bin < 8; ++eta_bin) {
+      const EntryOutcomes& outcomes = clamped_[kind][eta_bin];
+      clamped += both(outcomes);
+      clamped_sharp += boundary(outcomes);
+      if (!both(outcomes)) clamped_missing += std::string(clamped_missing.empty() ? "" : ", ") + std::to_string(eta_bin);
+    }
+    std::printf("zvj_sim: isolation entries %s: %d of 128 with both outcomes, at least %llu of each, %d with clusters "
+                "at and one above the entry\n",
+                names[kind], complete, static_cast<unsigned long long>(fewest), sharp);
+    std::printf("zvj_sim: isolation entries %s: %d of 8 eta bins with both outcomes at ET 256 to 1022, %d with "
+                "clusters at and one above the entry\n",
+                names[kind], clamped, clamped_sharp);
+    if (missed)
+      fail_interface(std::to_string(missed) + " " + names[kind] + " table entries without both outcomes: " + missing +
+                     (missed > 4 ? ", ..." : ""));
+    if (!clamped_missing.empty())
+      fail_interface(std::string("no ") + names[kind] + " clusters of both outcomes at ET 256 to 1022 in eta bins " +
+                     clamped_missing);
   }
 }
 
@@ -1243,6 +1299,7 @@ int Bench::finish() {
       {"too_old", outcomes_[kTooOld]},  {"overflow", outcomes_[kOverflow]},   {"busy", busy_cycles_},
       {"wrap", wraps},                  {"hidden", std::min({hidden_l1as_, hidden_first_, hidden_last_})}};
   report_isolation();
+  report_isolation_entries();
   report_counter_reads();
   report_flag_reads();
   report_table_aims();
@@ -1250,8 +1307,9 @@ int Bench::finish() {
   if (!table_write_cycles_.empty())
     fail_interface(std::to_string(table_write_cycles_.size()) + " expected table writes lie beyond the run");
   for (const std::string& name : required_) {
-    if (name == "isolation" || name == "isolation_split" || name == "isolation_share" || name == "races" ||
-        name == "bit_races" || name == "table_boundaries" || name == "reset_offsets")
+    if (name == "isolation" || name == "isolation_split" || name == "isolation_share" ||
+        name == "isolation_entries" || name == "races" || name == "bit_races" || name == "table_boundaries" ||
+        name == "reset_offsets")
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())

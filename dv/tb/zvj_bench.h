@@ -261,6 +261,17 @@ class Bench {
   };
   std::array<IsolationCount, 2> isolation_{{{"e/gamma"}, {"tau"}}};
 
+  // Sent clusters by the isolation table entry the model judged them by
+  struct EntryOutcomes {
+    uint64_t isolated = 0;
+    uint64_t not_isolated = 0;
+    uint64_t at_limit = 0;
+    uint64_t above_limit = 0;
+  };
+  std::array<std::array<EntryOutcomes, 128>, 2> entries_{};  // 16 * eta bin + ET bin
+  std::array<std::array<EntryOutcomes, 8>, 2> clamped_{};    // ET 256 to 1022, by eta bin
+  void report_isolation_entries();
+
   // TABLE WRITES AT A BOUNDARY
   struct TableAim {
     uint32_t address;

@@ -1382,6 +1382,186 @@ class Scenario {
               << eg_ring_.list.size() << ", tau " << tau_ring_.placed.size() << " of " << tau_ring_.list.size() << "\n";
   }
 
+  // ISOLATION TABLE ENTRIES
+
+  // A deposit makes one e/gamma and one tau cluster on the same centre and in
+  // the same ET bin, each aimed at one outcome of its entry. Ring towers stay
+  // below both seeds, so they never form a cluster of their own.
+  static constexpr uint32_t kEntryEgSeed = 4;
+  static constexpr uint32_t kEntryTauSeed = 8;
+  static constexpr uint32_t kEntryRingEmMax = kEntryEgSeed - 1;
+  static constexpr uint32_t kEntryRingEtMax = kEntryTauSeed - 1;
+  static constexpr uint32_t kEntryOffsetMax = 8;  // isolation beyond the entry, in a quarter of the clusters
+  static constexpr uint32_t kEntryHadMax = 400;   // core hadronic ET, all of it in the centre
+  static constexpr int kEntryBandWidth = 9;       // 9 x 9 windows of two deposits never meet
+
+  struct EntryDeposit {
+    int eta_bin;
+    int et_bin;
+    bool clamped;                  // ET 256 to 1022, which reaches ET bin 15 by the clamp
+    std::array<bool, 2> isolated;  // e/gamma, tau
+  };
+
+  // Every entry twice, with opposite outcomes for each kind, and two
+  // clamped deposits per eta bin
+  std::vector<EntryDeposit> entry_round() {
+    std::vector<EntryDeposit> round;
+    for (int eta_bin = 0; eta_bin < 8; ++eta_bin) {
+      for (int et_bin = 0; et_bin < 16; ++et_bin) {
+        const std::array<bool, 2> outcome = {uniform(rng_, 2) == 1, uniform(rng_, 2) == 1};
+        round.push_back({eta_bin, et_bin, false, outcome});
+        round.push_back({eta_bin, et_bin, false, {!outcome[0], !outcome[1]}});
+      }
+      const std::array<bool, 2> outcome = {uniform(rng_, 2) == 1, uniform(rng_, 2) == 1};
+      round.push_back({eta_bin, 15, true, outcome});
+      round.push_back({eta_bin, 15, true, {!outcome[0], !outcome[1]}});
+    }
+    for (size_t index = round.size() - 1; index > 0; --index)
+      std::swap(round[index], round[uniform(rng_, static_cast<uint32_t>(index + 1))]);
+    return round;
+  }
+
+  // Ring offsets of Chebyshev distance first to last that fall inside the grid
+  static std::vector<Offset> ring_inside(int eta, int first, int last) {
+    std::vector<Offset> ring;
+    for (int d_eta = -last; d_eta <= last; ++d_eta)
+      for (int d_phi = -last; d_phi <= last; ++d_phi)
+        if (std::max(std::abs(d_eta), std::abs(d_phi)) >= first && inside(eta + d_eta)) ring.push_back({d_eta, d_phi});
+    return ring;
+  }
+
+  // Spreads an ET total over the ring towers, at most kEntryRingEtMax each
+  void fill_ring(zvj::EventIn& in, int eta, int phi, const std::vector<Offset>& ring, uint32_t total) {
+    std::vector<uint32_t> et(ring.size(), 0);
+    while (total > 0) {
+      const uint32_t pick = uniform(rng_, static_cast<uint32_t>(ring.size()));
+      if (et[pick] == kEntryRingEtMax) continue;
+      const uint32_t add = uniform(rng_, 1, std::min(kEntryRingEtMax - et[pick], total));
+      et[pick] += add;
+      total -= add;
+    }
+    for (size_t index = 0; index < ring.size(); ++index) {
+      if (!et[index]) continue;
+      const uint32_t em = uniform(rng_, 0, std::min(et[index], kEntryRingEmMax));
+      put_tower(in, eta + ring[index].first, phi + ring[index].second, em, et[index] - em);
+    }
+  }
+
+  // EM in the centre and up to eight core neighbours, each neighbour below
+  // the centre, and the hadronic part in the centre only, so the centre
+  // leads the core in EM and in ET.
+  void place_entry_core(zvj::EventIn& in, int eta, int phi, uint32_t em_total, uint32_t had) {
+    std::vector<Offset> around;
+    for (int d_eta = -1; d_eta <= 1; ++d_eta)
+      for (int d_phi = -1; d_phi <= 1; ++d_phi)
+        if ((d_eta || d_phi) && inside(eta + d_eta)) around.push_back({d_eta, d_phi});
+    for (size_t index = around.size() - 1; index > 0; --index)
+      std::swap(around[index], around[uniform(rng_, static_cast<uint32_t>(index + 1))]);
+
+    // More neighbours are taken until the centre can stay below saturation
+    const uint32_t seed_floor = std::max(kEntryEgSeed, kEntryTauSeed > had ? kEntryTauSeed - had : 0u);
+    const uint32_t most = std::min(em_total, zvj::kRawMax - 1);
+    const auto least = [&](uint32_t neighbours) {
+      return std::max(seed_floor, (em_total + neighbours) / (neighbours + 1) + (neighbours ? 1 : 0));
+    };
+    uint32_t count = uniform(rng_, 0, static_cast<uint32_t>(around.size()));
+    while (count < around.size() && least(count) > most) ++count;
+    const uint32_t centre = uniform(rng_, least(count), std::max(least(count), most));
+    put_tower(in, eta, phi, centre, had);
+
+    std::vector<uint32_t> share(count, 0);
+    for (uint32_t rest = em_total - std::min(centre, em_total); rest > 0;) {
+      const uint32_t pick = uniform(rng_, count);
+      if (share[pick] == centre - 1) continue;
+      const uint32_t add = uniform(rng_, 1, std::min(centre - 1 - share[pick], rest));
+      share[pick] += add;
+      rest -= add;
+    }
+    for (uint32_t index = 0; index < count; ++index)
+      if (share[index]) put_tower(in, eta + around[index].first, phi + around[index].second, share[index], 0);
+  }
+
+  static uint32_t entry_target(uint32_t limit, bool isolated, uint32_t offset) {
+    return isolated ? limit - std::min(limit, offset) : limit + 1 + offset;
+  }
+
+  // Places the deposit in a column of its eta bin whose rings can hold both
+  // isolation targets. Returns false when none can.
+  bool place_entry_deposit(zvj::EventIn& in, const EntryDeposit& deposit, int phi, const zvj::Tables& tables) {
+    const uint32_t eg_limit = tables.eg_iso_lut[deposit.eta_bin][deposit.et_bin];
+    const uint32_t tau_limit = tables.tau_iso_lut[deposit.eta_bin][deposit.et_bin];
+    std::array<uint32_t, 2> offset{};
+    for (uint32_t& value : offset) value = uniform(rng_, 4) == 0 ? uniform(rng_, 1, kEntryOffsetMax) : 0;
+
+    std::vector<int> columns;
+    for (int eta = 0; eta < kNEta; ++eta)
+      if (eta * 8 / kNEta == deposit.eta_bin) columns.push_back(eta);
+    for (size_t index = columns.size() - 1; index > 0; --index)
+      std::swap(columns[index], columns[uniform(rng_, static_cast<uint32_t>(index + 1))]);
+
+    // The tau ring holds the e/gamma ring, so the tau target cannot lie below
+    // the e/gamma target. Offsets are dropped before the deposit is.
+    for (int attempt = 0; attempt < 2; ++attempt, offset = {}) {
+      const uint32_t eg_target = entry_target(eg_limit, deposit.isolated[0], offset[0]);
+      const uint32_t tau_target = entry_target(tau_limit, deposit.isolated[1], offset[1]);
+      if (tau_target < eg_target) continue;
+      for (int eta : columns) {
+        const std::vector<Offset> eg_ring = ring_inside(eta, 2, 3);
+        const std::vector<Offset> outer_ring = ring_inside(eta, 4, 4);
+        if (eg_target > kEntryRingEtMax * eg_ring.size() ||
+            tau_target - eg_target > kEntryRingEtMax * outer_ring.size())
+          continue;
+
+        uint32_t low = 16 * static_cast<uint32_t>(deposit.et_bin);
+        uint32_t high = low + 15;
+        if (deposit.clamped) {
+          low = 256;
+          high = zvj::kClusterEtMax - 1;
+        }
+        const uint32_t tau_et = uniform(rng_, std::max(low, kEntryTauSeed), high);
+        const uint32_t eg_et =
+            uniform(rng_, std::max({low, kEntryEgSeed, tau_et > kEntryHadMax ? tau_et - kEntryHadMax : 0u}), tau_et);
+        place_entry_core(in, eta, phi, eg_et, tau_et - eg_et);
+        fill_ring(in, eta, phi, eg_ring, eg_target);
+        fill_ring(in, eta, phi, outer_ring, tau_target - eg_target);
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // Deposits in phi bands one 9 x 9 window wide or wider, no more than the
+  // eight clusters of each kind that a frame sends. The bands start at a
+  // random phi, so windows also cross the phi seam.
+  void isolation_entries() {
+    bench_.apb_write(bench_.cycle(), reg::kEgSeed, kEntryEgSeed);
+    bench_.apb_write(bench_.cycle(), reg::kTauSeed, kEntryTauSeed);
+    settle();
+    const zvj::Tables tables = bench_.registers().tables();
+
+    const int bands = std::min(std::min(zvj::kNumEg, zvj::kNumTau), kNPhi / kEntryBandWidth);
+    const int spacing = kNPhi / bands;
+    std::vector<EntryDeposit> queue;
+    uint64_t placed = 0;
+    uint64_t refused = 0;
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = blank();
+      const int start = static_cast<int>(uniform(rng_, static_cast<uint32_t>(spacing)));
+      for (int band = 0; band < bands; ++band) {
+        if (queue.empty()) queue = entry_round();
+        const EntryDeposit deposit = queue.back();
+        queue.pop_back();
+        if (place_entry_deposit(in, deposit, (start + band * spacing) % kNPhi, tables))
+          ++placed;
+        else
+          ++refused;
+      }
+      send(plan(in), random_gap());
+    }
+    std::cout << "zvj_sim: isolation entries: " << placed << " deposits in " << bands << " phi bands of " << spacing
+              << ", " << refused << " with no room for their isolation\n";
+  }
+
   void gaps() {
     for (int event = 0; event < options_.events; ++event) {
       const uint64_t gap = random_gap();
@@ -1908,6 +2088,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"met", [&] { scenario.met(); }},
       {"met_symmetric", [&] { scenario.met_symmetric(); }},
       {"isolation", [&] { scenario.isolation(); }},
+      {"isolation_entries", [&] { scenario.isolation_entries(); }},
   };
   const auto found = kScenarios.find(options.scenario);
   if (found == kScenarios.end()) {

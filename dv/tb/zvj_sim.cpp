@@ -60,7 +60,11 @@ Checks and reports:
                            outcome in at least 30 % of the clusters of each
                            kind), isolation (isolation_split, and
                            clusters at and one above their table entry, also
-                           at ET 256 or more), table_boundaries (for every
+                           at ET 256 or more), isolation_entries (both
+                           outcomes in every entry of both isolation tables,
+                           and in every eta bin at ET 256 to 1022, by the
+                           entry the model judged each cluster by),
+                           table_boundaries (for every
                            table, 4 writes completing one cycle before, in
                            and one cycle after the first cycle seen by their
                            column or cluster, each changing its result) or
