@@ -168,10 +168,14 @@ every run is that of this revision.
   when the DAQ accepts a word and are read only in the gaps. Its own L1As
   ignore o_busy, as the upstream does within its busy reaction of 120
   crossings.
-- The tables of the `tables_files` tests isolate 1 of 480 clusters of each
-  kind. The `tables_mixed` tests isolate about half, but their clusters reach
-  few ET bins. None of ET 256 or more lies beside a table entry, and at
-  64 x 72 only 54 e/gamma and 77 tau table entries of 128 see both outcomes.
+- Only the `isolation_entries` and `isolation_entries_small` tests judge
+  clusters by every isolation table entry. At both grids every entry of both
+  tables sees at least 5 isolated and 5 non-isolated clusters, with clusters
+  at and one above its limit, and every eta bin sees both outcomes at ET 256
+  to 1022 (`--require isolation_entries`). Their events have no pile-up, no
+  saturated tower and the reset gains, and their limits stay below 0x100.
+  The tables of the `tables_files` tests isolate 1 of 480 clusters of each
+  kind, and the `tables_mixed` tests isolate about half, in few ET bins.
 - Seven mutants survive their tests and are listed with their reasons in
   `dv/tests/known_issues.txt`. m51, m54, m60 and m68 look equivalent, but
   the proof cannot use the invariant that makes them so. m63 mutates a slice
