@@ -15,15 +15,24 @@ Checks
 Every run checks:
 
 * that every event gives exactly one frame, with well-formed
-  ``o_gt_valid``, first and last beats, and a constant latency of at most 48
-  cycles from trailer to last beat,
+  ``o_gt_valid``, first and last beats, and a latency of exactly 42 cycles
+  from trailer to last beat,
 * MET and MHT against double precision, within 0.25 GeV + 0.2 %,
 * every DAQ record against the model's frame, in L1A order and held under
-  backpressure, and the L1A outcomes and ``o_busy`` against the readout
-  rules,
-* the APB responses, every counter read against its value in the read's
+  backpressure, with its first word on the port within 24 cycles of its
+  match and of the end of the record before, and the L1A outcomes and
+  ``o_busy`` against the readout rules,
+* the APB responses, ``o_pready`` high only in the access cycle that
+  completes a transfer, every counter read against its value in the read's
   sample cycle, and all counters and status at the end of the run,
 * that no assertion of the design fails.
+
+``--check-pslverr`` adds a check that ``o_pslverr`` stays low in every cycle
+after reset until a transfer completes with an error. It is off by default
+because the design fails it (test ``pslverr_idle_small`` in
+``dv/tests/known_issues.txt``). ``--apb-noise`` drives random values on the
+APB bits that the register block must ignore (``i_pprot``,
+``i_paddr[1:0]`` and ``i_pwdata`` of reads), held for each transfer.
 
 With ``--compare`` every frame is also compared bit for bit with the model:
 the header (BX ID, event number, flags, lane masks), the sorted jet, e/gamma
@@ -89,7 +98,7 @@ the node's crossings.
        ``tables_mixed_small``, ``lane_enable_reg``, ``luts``,
        ``luts_small``, ``l1a_interleaved``, ``l1a_interleaved_small``,
        ``user_random``, ``user_full_occupancy``, ``user_iso_lut``,
-       ``user_l1a``
+       ``user_l1a``, ``l1a_count_wrap_small``
    * - ``plateau``
      - Towers of equal value: a whole ring, two adjacent rings, small
        rectangles (one across the phi seam), a ring of saturated towers, and
@@ -109,7 +118,7 @@ the node's crossings.
    * - ``saturated``
      - Random events with one to six saturated towers (EM, hadronic or
        both). Every eighth event is saturated throughout.
-     - ``saturated``, ``saturated_small``
+     - ``saturated``, ``saturated_small``, ``extremes_small``
    * - ``crc_error``
      - In the middle event one lane has a CRC bit flipped. Two events later
        the next lane has a bad trailer marker, and two events after that
@@ -141,7 +150,7 @@ the node's crossings.
        silent, one cycle early or late, valid lost from a slot on or for one
        to three slots, a bad header or trailer marker, a CRC flip or a
        flipped BX ID bit. Frames are at least one cycle apart.
-     - ``link_chaos``, ``link_chaos_small``
+     - ``link_chaos``, ``link_chaos_small``, ``chaos_readout_small``
    * - ``counter_saturation``
      - Empty events with one dead lane and one lane failing its CRC. The
        65,540 events of the test take the per-lane counters past
@@ -177,7 +186,8 @@ the node's crossings.
        at every cycle from a frame's header slot to its last ``o_gt`` beat.
        The offset moves by a seed-chosen stride that shares no factor with
        the span, and a frame opens in the first cycle after each reset.
-     - ``reset_sweep``, ``reset_sweep_small``
+     - ``reset_sweep``, ``reset_sweep_small``,
+       ``reset_sweep_readout_small``
    * - ``tables``
      - Three rounds of random GAIN, TOWER_MASK, EG_ISO_LUT and TAU_ISO_LUT
        contents, each loaded with CTRL.ENABLE clear and followed by a third
@@ -204,7 +214,7 @@ the node's crossings.
      - ``lane_enable``, ``lane_enable_small``
    * - ``latency``
      - Empty, random and fully saturated events in turn.
-     - ``latency``, ``latency_small``
+     - ``latency``, ``latency_small``, ``pslverr_idle_small``
    * - ``registers``
      - Reset values of every register and a few table words, writes and
        reads at unmapped addresses and read-only registers, writes with
@@ -272,6 +282,38 @@ the node's crossings.
        written one below, at or one above the isolation of the leading
        cluster of each cell. The scenario requires ``isolation``.
      - ``isolation``, ``isolation_small``
+
+Combined runs
+~~~~~~~~~~~~~
+
+Four tests combine options that the scenario tests above run apart, at
+16 x 24.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - combination
+   * - ``chaos_readout_small``
+     - ``link_chaos`` lane faults with L1As on every crossing and repeats, a
+       DAQ sink stalled nine cycles in ten with ``o_busy`` obeyed, lanes 0
+       and 14 disabled, gains and tower masks from table files, and
+       ``--apb-noise``
+   * - ``l1a_count_wrap_small``
+     - about 6,900 L1As over 2,500 random events, so the 12-bit L1A count
+       of record word 0 wraps at 16 x 24 and every ring slot is rewritten
+       about 20 times. Of the other tests only ``bit_race`` (64 x 72) goes
+       past 4,096 L1As.
+   * - ``reset_sweep_readout_small``
+     - the ``reset_sweep`` resets with L1As on every crossing at a trigger
+       latency of 10 crossings and a DAQ sink stalled in 400-cycle bursts,
+       so resets cut L1A matches, record copies and records on the port
+   * - ``extremes_small``
+     - saturated events at pile-up 300 with the seeds and MET_THRESHOLD at
+       0, PU_THRESHOLD and HT_THRESHOLD at the largest field values, gains
+       of 0xFFF, EG_ISO_LUT at 0 and TAU_ISO_LUT at 0xFFFE, and
+       ``--apb-noise``
 
 Required outcomes
 -----------------
@@ -363,8 +405,16 @@ than BUSY_THRESHOLD, a derandomizer overflow fails the run.
 Each L1A is judged twice, by BX ID as the design does and by the crossing it
 asks for, and both must find the same frame. The run fails unless the
 matches equal the L1As for the node's own events less duplicates, too-old
-L1As (refused, expired or rewritten slots) and overflows. Every matched L1A
-must have its record by the end of the run.
+L1As (refused, expired or rewritten slots), overflows and L1As lost in a
+reset. An L1A one cycle before a reset counts as lost, because its match
+would complete in the reset. Every matched L1A must have its record by the
+end of the run.
+
+At 16 x 24 frames sent back to back for tens of thousands of events
+(``counter_saturation``) can run more than an orbit ahead of the crossing
+count. Such a frame shares its BX ID with the crossing an orbit earlier
+that an L1A asks for, so its L1As are judged by BX ID alone, as for a
+relabeled frame.
 
 The ``hidden_slot`` scenario sends frames on every crossing of the node, so
 the oldest slots have not yet expired at 64 x 72. About one frame in five
@@ -464,7 +514,10 @@ kept below 0xFFFF. The sample events come from a generator of their own
 with the run's pile-up and occupancy, so the run sends the same events as
 with the reset tables. A table given with ``--reg`` is kept as given. A
 run of 20 events or more fails unless isolated and non-isolated clusters
-both occur for each kind whose table it wrote.
+both occur for each kind whose table it wrote. The rule is dropped, with a
+note, for a kind whose sample clusters do not split under the written
+table. This happens when a gain near 4 saturates every tower, so every
+isolation is 0xFFFF and the limit stays one below it.
 
 Table files
 -----------
@@ -548,6 +601,28 @@ isolation windows. With them the ``tables_mixed`` tests of ``make test``
 (``--require isolation_share``) isolated 1,561 of 3,200 e/gamma and 1,601 of
 3,200 tau clusters at 64 x 72, and 3,394 of 6,730 and 3,199 of 6,296 at
 16 x 24.
+
+Rules not checked
+-----------------
+
+The harness does not check these rules of the interface specification:
+
+* The wrap of the 24-bit event number and of EVENT_COUNT, and the
+  saturation of the 32-bit readout counters. They need 16.7 million frames
+  or 2^32 counts, far beyond a simulation run. The 16-bit lane counters are
+  taken past saturation by ``counter_saturation_small``.
+* ``o_gt_valid``, ``o_daq_tvalid`` and ``o_busy`` in the first cycle of a
+  reset. They are checked low from the second reset cycle on, because a
+  registered output still shows the cycle before the reset edge.
+* ``o_pslverr`` low in every cycle after reset until an error completes,
+  unless ``--check-pslverr`` is given. The design fails it.
+* The legal values of the zvj_readout parameters and the elaboration error
+  for any other value. The top-level harness builds only the sizes of
+  zvj_top.
+* The reaction rule of ``o_busy`` for reaction times that are not whole
+  crossings. The upstream model sends L1As in one fixed cycle of a
+  crossing, so a derandomizer overflow fails the run only when the busy
+  reaction in crossings is at most BUSY_THRESHOLD.
 
 Coverage
 --------

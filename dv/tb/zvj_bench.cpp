@@ -45,6 +45,7 @@ constexpr uint64_t kRingSlots = 128;
 constexpr uint64_t kRingRefused = 8;
 constexpr uint64_t kRingAge = 8448;
 constexpr uint64_t kMatchCycles = 2;
+constexpr uint64_t kRecordStart = 24;  // cycles from match or previous record to the first word
 constexpr size_t kRecentL1as = 16;
 constexpr uint64_t kRaceMinimum = 20;  // reads per race class with races required
 constexpr uint64_t kBoundaryMinimum = 4;  // table writes per kind and offset with table_boundaries required
@@ -258,8 +259,16 @@ void Bench::tick() {
     beat_ = -1;
     ring_.clear();
     ring_written_ = 0;
+
+    // An L1A whose match would complete in the reset is dropped with it
+    for (const PendingL1a& l1a : pending_) own_[kOwnLost] += l1a.own;
     pending_.clear();
     records_.clear();
+    record_matches_.clear();
+    record_end_ = 0;
+    late_record_ = false;
+    record_shown_ = false;
+    slverr_seen_ = false;
     l1a_since_reset_ = 0;
     record_word_ = 0;
     daq_stalled_ = false;
@@ -302,6 +311,7 @@ void Bench::drive_apb() {
     apb_op_ = apb_queue_.front();
     apb_queue_.pop_front();
     apb_state_ = ApbState::kSetup;
+    apb_noise_ = apb_rng_();
   }
   const bool busy = apb_state_ != ApbState::kIdle;
   dut_->i_psel = busy;
@@ -311,10 +321,30 @@ void Bench::drive_apb() {
   dut_->i_pwdata = busy && apb_op_.write ? apb_op_.data : 0;
   dut_->i_pstrb = busy && apb_op_.write ? apb_op_.strb : 0;
   dut_->i_pprot = 0;
+
+  // Bits the register block must ignore, held for the whole transfer
+  if (options_.apb_noise) {
+    dut_->i_pprot = apb_noise_ & 7;
+    if (busy) dut_->i_paddr = apb_op_.address | ((apb_noise_ >> 3) & 3);
+    if (busy && !apb_op_.write) dut_->i_pwdata = static_cast<uint32_t>(apb_noise_ >> 32);
+  }
 }
 
 void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
-  if (apb_state_ != ApbState::kAccess) return;
+  // PSLVERR stays low after reset until a transfer completes with an error
+  const bool completing = rst_n && apb_state_ == ApbState::kAccess && dut_->o_pready;
+  if (options_.check_pslverr && rst_n && dut_->o_pslverr && !slverr_seen_ && !completing) {
+    static const char* const kStates[] = {"idle", "setup", "access"};
+    fail_interface(std::string("o_pslverr high before any error, APB ") + kStates[static_cast<int>(apb_state_)] +
+                   (apb_state_ == ApbState::kIdle ? std::string()
+                                                  : std::string(apb_op_.write ? " write " : " read ") +
+                                                        register_name(apb_op_.address)) +
+                   reset_distance());
+  }
+  if (apb_state_ != ApbState::kAccess) {
+    if (rst_n && dut_->o_pready) fail_interface("o_pready outside an access phase");
+    return;
+  }
   const std::string where = std::string(apb_op_.write ? "write " : "read ") + register_name(apb_op_.address);
 
   // A transfer held across a reset counts its wait states from the first
@@ -347,6 +377,7 @@ void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
   const ApbExpect expect = apb_expect_ ? *apb_expect_ : regs_.expect(apb_op_.write, apb_op_.address);
   const bool slverr = dut_->o_pslverr;
   const uint32_t rdata = dut_->o_prdata;
+  slverr_seen_ |= slverr;
   char text[96];
   if (expect.slverr && *expect.slverr != slverr) {
     std::snprintf(text, sizeof text, ": PSLVERR expected %d, seen %d", *expect.slverr, slverr);
@@ -445,7 +476,7 @@ void Bench::frame_done() {
   ++latency_[latency];
   if (first_latency_ < 0) first_latency_ = latency;
   const int reference = first_latency_;
-  bool good = latency <= kLatencyLimit && latency == reference;
+  bool good = latency == kSpecLatency && latency == reference;
   std::string first;
 
   if (options_.compare) {
@@ -465,7 +496,7 @@ void Bench::frame_done() {
   if (reported_++ >= kMaxReports) return;
   std::cout << "zvj_sim: event " << entry.event.in.evnum << " (bx 0x" << std::hex << entry.event.in.bx << std::dec
             << ", trailer at cycle " << entry.event.trailer_cycle << ")";
-  if (latency > kLatencyLimit || latency != reference) std::cout << " latency " << latency;
+  if (latency != kSpecLatency || latency != reference) std::cout << " latency " << latency;
   if (!first.empty()) std::cout << ", " << first;
   std::cout << "\n";
 }
@@ -750,10 +781,14 @@ void Bench::note_wrap(const RingFrame& frame) {
 }
 
 // A frame sent with the BX ID of another crossing, a test of slots with
-// the same BX ID
+// the same BX ID. Back-to-back frames at 16 x 24 run ahead of the crossing
+// count, and a frame placed for a crossing that has not yet come shares its
+// BX ID with the crossing an orbit earlier, so it counts as relabeled too.
 bool Bench::relabeled(uint32_t bx) const {
+  const uint64_t now = clock_.crossing(cycle_);
   for (const RingFrame& entry : ring_)
-    if (entry.bx == bx && (!entry.crossing || bx_id(*entry.crossing) != entry.bx)) return true;
+    if (entry.bx == bx && (!entry.crossing || bx_id(*entry.crossing) != entry.bx || *entry.crossing > now))
+      return true;
   return false;
 }
 
@@ -861,6 +896,7 @@ void Bench::decide_l1a() {
                 (((frame->frame[0] >> 40) & 0xFF) << 48) | (uint64_t{0x5A} << 56);
     for (int word = 0; word < 20; ++word) record[word + 1] = frame->frame[word];
     records_.push_back(record);
+    record_matches_.push_back(cycle_);
     peak_records_ = std::max(peak_records_, records_.size());
   }
 }
@@ -904,6 +940,20 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
   daq_stalled_ = valid && !ready;
   daq_held_data_ = data;
   daq_held_last_ = last;
+
+  // First word of a record, whatever TREADY does
+  const uint64_t record_due = records_.empty() ? 0 : std::max(record_matches_.front(), record_end_);
+  if (!records_.empty() && record_word_ == 0 && valid && !record_shown_) {
+    record_shown_ = true;
+    record_start_worst_ = std::max(record_start_worst_, cycle_ - record_due);
+  }
+  if (!records_.empty() && record_word_ == 0 && !valid && !late_record_ && cycle_ > record_due + kRecordStart) {
+    late_record_ = true;
+    fail_interface("first DAQ word of event " + std::to_string(records_.front()[0] & 0xFFFFFF) + " not within " +
+                   std::to_string(kRecordStart) + " cycles of its match (cycle " +
+                   std::to_string(record_matches_.front()) + ") and the end of the record before (cycle " +
+                   std::to_string(record_end_) + ")");
+  }
   if (!valid || !ready) return;
 
   if (records_.empty()) {
@@ -921,6 +971,10 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
   }
   if (++record_word_ == 21) {
     records_.pop_front();
+    record_matches_.pop_front();
+    record_end_ = cycle_;
+    late_record_ = false;
+    record_shown_ = false;
     record_word_ = 0;
     regs_.count_readout(RegModel::kRecordsSent);
   }
@@ -1225,6 +1279,9 @@ int Bench::finish() {
                 static_cast<unsigned long long>(live_cycles_), peak_records_, kDerandomizerEntries);
     std::printf("zvj_sim: readout: o_busy rose %llu times and was high in %llu cycles at the port\n",
                 static_cast<unsigned long long>(busy_rises_), static_cast<unsigned long long>(busy_port_cycles_));
+    std::printf("zvj_sim: readout: first record words at most %llu cycles after the match or the record before "
+                "(limit %llu)\n",
+                static_cast<unsigned long long>(record_start_worst_), static_cast<unsigned long long>(kRecordStart));
   }
   report_crossings(l1as);
 

@@ -114,6 +114,9 @@ class Bench {
   int apb_wait_ = 0;
   uint64_t apb_sample_ = 0;              // first access cycle
   std::optional<ApbExpect> apb_expect_;  // read, taken in its sample cycle
+  bool slverr_seen_ = false;             // a transfer completed with PSLVERR since reset
+  Rng apb_rng_{11};
+  uint64_t apb_noise_ = 0;  // ignored bits of the current transfer
 
   // FRAME CAPTURE
   std::deque<Expected> expected_;
@@ -182,6 +185,11 @@ class Bench {
   uint64_t frame_first_beat_ = 0;
   std::deque<PendingL1a> pending_;
   std::deque<Record> records_;
+  std::deque<uint64_t> record_matches_;  // cycle of each record's match
+  uint64_t record_end_ = 0;              // last word of the latest record accepted
+  bool late_record_ = false;
+  bool record_shown_ = false;  // first word of the front record on the port
+  uint64_t record_start_worst_ = 0;
   uint32_t l1a_since_reset_ = 0;
   int record_word_ = 0;
   bool daq_stalled_ = false;

@@ -147,11 +147,22 @@ class Scenario {
     bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
     for (int kind = 0; kind < 2; ++kind) {
       if (given[kind] || all[kind].empty()) continue;
+      bool isolated = false, not_isolated = false;
       for (uint32_t cell = 0; cell < 128; ++cell) {
         const std::vector<uint32_t>& values = cells[kind][cell].size() < kCellSamples ? all[kind] : cells[kind][cell];
-        bench_.apb_write(bench_.cycle(), tables[kind] + 4 * cell, median(values));
+        const uint32_t limit = median(values);
+        bench_.apb_write(bench_.cycle(), tables[kind] + 4 * cell, limit);
+        for (uint32_t isolation : cells[kind][cell]) (isolation <= limit ? isolated : not_isolated) = true;
       }
-      if (options_.events >= kSplitEvents) bench_.require_isolation_split(kind);
+
+      // Samples whose isolation is saturated throughout (a gain that
+      // saturates every tower) cannot split, so the split is only required
+      // when the samples split under the written table.
+      if (options_.events >= kSplitEvents && isolated && not_isolated)
+        bench_.require_isolation_split(kind);
+      else if (options_.events >= kSplitEvents)
+        std::cout << "zvj_sim: " << (kind ? "tau" : "e/gamma")
+                  << " sample clusters do not split under their table, split not required\n";
     }
     bench_.apb_write(bench_.cycle(), reg::kCtrl, enable ? 1 : 0);
     settle();
@@ -485,7 +496,10 @@ class Scenario {
   // the crossing, and the rest come from the upstream model.
   void orbit_wrap() {
     bench_.require("wrap");
-    const uint64_t before = std::min<uint64_t>(options_.events / 2 * kFrameCrossings, kOrbitCrossings - 100);
+    // A long run starts its count early in the orbit and wraps more than once
+    const uint64_t elapsed = bench_.cycle() / kCrossingCycles;
+    const uint64_t before =
+        std::min<uint64_t>({options_.events / 2 * kFrameCrossings, kOrbitCrossings - 100, kOrbitCrossings - elapsed});
     bench_.set_crossing(kOrbitCrossings - before);
 
     std::vector<uint64_t> sent;

@@ -19,12 +19,14 @@ event passed.
 
 Checked in every run:
   every event gives exactly one frame, with well-formed o_gt_valid, first and
-  last beats, a constant latency from trailer to last beat of at most 48
-  cycles; MET and MHT within 0.25 GeV + 0.2 % of double precision; every DAQ
-  record equal to the model's frame, in L1A order, held under backpressure,
-  and the L1A outcomes and o_busy as specified; APB responses, counters and
-  status read at the end of the run, every counter read against its value
-  in the read's sample cycle; no assertion of the design fails.
+  last beats, a latency from trailer to last beat of exactly 42 cycles; MET
+  and MHT within 0.25 GeV + 0.2 % of double precision; every DAQ record
+  equal to the model's frame, in L1A order, held under backpressure, its
+  first word within 24 cycles of its match and of the record before, and the
+  L1A outcomes and o_busy as specified; APB responses, PREADY only where a
+  transfer completes, counters and status read at the end of the run, every
+  counter read against its value in the read's sample cycle; no assertion of
+  the design fails.
 Checked with --compare only:
   every frame bit for bit against the model: header (BX ID, event number,
   flags, lane masks), the sorted jet, e/gamma and tau lists, the sums and
@@ -36,9 +38,13 @@ Events:
   --occupancy full         every tower nonzero, up to saturation
   --seed S                 seed of the generator, the L1As and the DAQ stalls (1)
   --scenario NAME          stimulus, random by default (an unknown name lists all)
+  --apb-noise              drive random PPROT, PADDR[1:0] and read PWDATA,
+                           which the register block ignores
 Checks and reports:
   --compare                compare every frame with the model, as above
   --latency-histogram      print the number of events per latency
+  --check-pslverr          fail when PSLVERR is high in any cycle after reset
+                           before a transfer completes with an error
   --known-issues FILE      field groups whose misses are counted, not failed
   --require OUTCOME        fail unless the run reaches it: an L1A outcome
                            (matched, unmatched, duplicate, too_old, overflow),
@@ -127,6 +133,10 @@ bool parse(int argc, char** argv, Options& options) {
         return false;
       }
       options.full_occupancy = true;
+    } else if (arg == "--check-pslverr") {
+      options.check_pslverr = true;
+    } else if (arg == "--apb-noise") {
+      options.apb_noise = true;
     } else if (arg == "--latency-histogram") {
       options.latency_histogram = true;
     } else if (arg == "--reg") {
