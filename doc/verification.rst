@@ -98,7 +98,7 @@ the node's crossings.
        ``tables_mixed_small``, ``lane_enable_reg``, ``luts``,
        ``luts_small``, ``l1a_interleaved``, ``l1a_interleaved_small``,
        ``user_random``, ``user_full_occupancy``, ``user_iso_lut``,
-       ``user_l1a``, ``l1a_count_wrap_small``
+       ``user_l1a``
    * - ``plateau``
      - Towers of equal value: a whole ring, two adjacent rings, small
        rectangles (one across the phi seam), a ring of saturated towers, and
@@ -212,6 +212,14 @@ the node's crossings.
        then three enabled lanes of which two send the header, then no lane
        enabled, so no frame opens, then every lane enabled.
      - ``lane_enable``, ``lane_enable_small``
+   * - ``lane_enable_live``
+     - Lane faults as in ``link_chaos`` on up to four lanes, and one
+       LANE_ENABLE word written per event with CTRL.ENABLE set, completing
+       from two cycles before to two after the header slot in two events of
+       three and at a random slot otherwise. The write mostly turns off
+       faulty lanes, now and then one more lane, and one write in eight
+       takes a random value.
+     - ``lane_enable_live_small``
    * - ``latency``
      - Empty, random and fully saturated events in turn.
      - ``latency``, ``latency_small``, ``pslverr_idle_small``
@@ -286,8 +294,8 @@ the node's crossings.
 Combined runs
 ~~~~~~~~~~~~~
 
-Four tests combine options that the scenario tests above run apart, at
-16 x 24.
+Four tests at 16 x 24 combine options that the tests above run apart. All
+but ``lane_enable_live_small`` use the scenarios of other tests.
 
 .. list-table::
    :header-rows: 1
@@ -300,11 +308,11 @@ Four tests combine options that the scenario tests above run apart, at
        DAQ sink stalled nine cycles in ten with ``o_busy`` obeyed, lanes 0
        and 14 disabled, gains and tower masks from table files, and
        ``--apb-noise``
-   * - ``l1a_count_wrap_small``
-     - about 6,900 L1As over 2,500 random events, so the 12-bit L1A count
-       of record word 0 wraps at 16 x 24 and every ring slot is rewritten
-       about 20 times. Of the other tests only ``bit_race`` (64 x 72) goes
-       past 4,096 L1As.
+   * - ``lane_enable_live_small``
+     - ``lane_enable_live`` with L1As on every crossing and repeats. About
+       7,400 L1As over 2,500 events make the 12-bit L1A count of record
+       word 0 wrap at 16 x 24 and rewrite every ring slot about 20 times.
+       Of the other tests only ``bit_race`` (64 x 72) goes past 4,096 L1As.
    * - ``reset_sweep_readout_small``
      - the ``reset_sweep`` resets with L1As on every crossing at a trigger
        latency of 10 crossings and a DAQ sink stalled in 400-cycle bursts,

@@ -353,41 +353,70 @@ class Scenario {
     }
   }
 
+  void random_fault(LaneFault& fault) {
+    switch (uniform(rng_, 8)) {
+      case 0:
+        fault.silent = true;
+        break;
+      case 1:
+        fault.delay = uniform(rng_, 2) ? 1 : -1;
+        break;
+      case 2:
+        fault.drop_from = static_cast<int>(uniform(rng_, 0, kTrailerSlot));
+        break;
+      case 3:
+        fault.drop_from = static_cast<int>(uniform(rng_, 0, kTrailerSlot));
+        fault.drop_count = static_cast<int>(uniform(rng_, 1, 3));
+        break;
+      case 4:
+        fault.bad_header_marker = true;
+        break;
+      case 5:
+        fault.bad_trailer_marker = true;
+        break;
+      case 6:
+        fault.crc_flip = static_cast<uint16_t>(uniform(rng_, 1, 0xFFFF));
+        break;
+      default:
+        fault.bx_flip = static_cast<uint16_t>(1u << uniform(rng_, 12));
+        break;
+    }
+  }
+
   void link_chaos() {
     for (int event = 0; event < options_.events; ++event) {
       FramePlan frame = plan(random_event());
       const uint32_t count = uniform(rng_, 2) ? uniform(rng_, 1, 4) : 0;
-      for (uint32_t k = 0; k < count; ++k) {
-        LaneFault& fault = frame.faults[random_lane()];
-        switch (uniform(rng_, 8)) {
-          case 0:
-            fault.silent = true;
-            break;
-          case 1:
-            fault.delay = uniform(rng_, 2) ? 1 : -1;
-            break;
-          case 2:
-            fault.drop_from = static_cast<int>(uniform(rng_, 0, kTrailerSlot));
-            break;
-          case 3:
-            fault.drop_from = static_cast<int>(uniform(rng_, 0, kTrailerSlot));
-            fault.drop_count = static_cast<int>(uniform(rng_, 1, 3));
-            break;
-          case 4:
-            fault.bad_header_marker = true;
-            break;
-          case 5:
-            fault.bad_trailer_marker = true;
-            break;
-          case 6:
-            fault.crc_flip = static_cast<uint16_t>(uniform(rng_, 1, 0xFFFF));
-            break;
-          default:
-            fault.bx_flip = static_cast<uint16_t>(1u << uniform(rng_, 12));
-            break;
-        }
-      }
+      for (uint32_t k = 0; k < count; ++k) random_fault(frame.faults[random_lane()]);
       send(frame, std::max<uint64_t>(random_gap(), 1));
+    }
+  }
+
+  // One LANE_ENABLE word per event, written with ENABLE set. Two writes in
+  // three complete from two cycles before to two cycles after the header
+  // slot, the rest at a random slot. The lanes turned off are mostly faulty
+  // ones, and one value in eight is random, which can leave too few lanes
+  // for a frame to open.
+  void lane_enable_live() {
+    const uint32_t words = (kNPhi + 31) / 32;
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      std::vector<int> faulty;
+      const uint32_t count = uniform(rng_, 0, 4);
+      for (uint32_t k = 0; k < count; ++k) {
+        faulty.push_back(random_lane());
+        random_fault(frame.faults[faulty.back()]);
+      }
+      const uint64_t start = send(frame, std::max<uint64_t>(random_gap(), 1));
+
+      const uint32_t word = uniform(rng_, words);
+      uint32_t value = 0xFFFFFFFF;
+      for (int lane : faulty)
+        if (lane / 32 == static_cast<int>(word) && uniform(rng_, 3)) value &= ~(1u << (lane % 32));
+      if (uniform(rng_, 4) == 0) value &= ~(1u << uniform(rng_, 32));
+      if (uniform(rng_, 8) == 0) value = static_cast<uint32_t>(rng_());
+      const uint64_t complete = uniform(rng_, 3) ? start + uniform(rng_, 0, 4) - 2 : start + uniform(rng_, 1, kSlots);
+      bench_.apb_write(complete - 1, reg::kLaneEnable + 4 * word, value);
     }
   }
 
@@ -1910,6 +1939,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"tables_early", [&] { scenario.tables_early(); }},
       {"tables_live", [&] { scenario.tables_live(); }},
       {"lane_enable", [&] { scenario.lane_enable(); }},
+      {"lane_enable_live", [&] { scenario.lane_enable_live(); }},
       {"latency", [&] { scenario.latency(); }},
       {"registers", [&] { scenario.registers(); }},
       {"readout", [&] { scenario.readout(); }},
