@@ -218,7 +218,9 @@ the node's crossings.
        from two cycles before to two after the header slot in two events of
        three and at a random slot otherwise. The write mostly turns off
        faulty lanes, now and then one more lane, and one write in eight
-       takes a random value.
+       takes a random value. Frames have the random gaps, so a lane one
+       cycle early can put its header in the trailer slot of the frame
+       before.
      - ``lane_enable_live_small``
    * - ``latency``
      - Empty, random and fully saturated events in turn.

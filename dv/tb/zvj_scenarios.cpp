@@ -407,7 +407,7 @@ class Scenario {
         faulty.push_back(random_lane());
         random_fault(frame.faults[faulty.back()]);
       }
-      const uint64_t start = send(frame, std::max<uint64_t>(random_gap(), 1));
+      const uint64_t start = send(frame, random_gap());
 
       const uint32_t word = uniform(rng_, words);
       uint32_t value = 0xFFFFFFFF;
