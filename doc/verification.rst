@@ -15,15 +15,24 @@ Checks
 Every run checks:
 
 * that every event gives exactly one frame, with well-formed
-  ``o_gt_valid``, first and last beats, and a constant latency of at most 48
-  cycles from trailer to last beat,
+  ``o_gt_valid``, first and last beats, and a latency of exactly 42 cycles
+  from trailer to last beat,
 * MET and MHT against double precision, within 0.25 GeV + 0.2 %,
 * every DAQ record against the model's frame, in L1A order and held under
-  backpressure, and the L1A outcomes and ``o_busy`` against the readout
-  rules,
-* the APB responses, every counter read against its value in the read's
+  backpressure, with its first word on the port within 24 cycles of its
+  match and of the end of the record before, and the L1A outcomes and
+  ``o_busy`` against the readout rules,
+* the APB responses, ``o_pready`` high only in the access cycle that
+  completes a transfer, every counter read against its value in the read's
   sample cycle, and all counters and status at the end of the run,
 * that no assertion of the design fails.
+
+``--check-pslverr`` adds a check that ``o_pslverr`` stays low in every cycle
+after reset until a transfer completes with an error. It is off by default
+because the design fails it (test ``pslverr_idle_small`` in
+``dv/tests/known_issues.txt``). ``--apb-noise`` drives random values on the
+APB bits that the register block must ignore (``i_pprot``,
+``i_paddr[1:0]`` and ``i_pwdata`` of reads), held for each transfer.
 
 With ``--compare`` every frame is also compared bit for bit with the model:
 the header (BX ID, event number, flags, lane masks), the sorted jet, e/gamma
@@ -109,7 +118,7 @@ the node's crossings.
    * - ``saturated``
      - Random events with one to six saturated towers (EM, hadronic or
        both). Every eighth event is saturated throughout.
-     - ``saturated``, ``saturated_small``
+     - ``saturated``, ``saturated_small``, ``extremes_small``
    * - ``crc_error``
      - In the middle event one lane has a CRC bit flipped. Two events later
        the next lane has a bad trailer marker, and two events after that
@@ -141,7 +150,7 @@ the node's crossings.
        silent, one cycle early or late, valid lost from a slot on or for one
        to three slots, a bad header or trailer marker, a CRC flip or a
        flipped BX ID bit. Frames are at least one cycle apart.
-     - ``link_chaos``, ``link_chaos_small``
+     - ``link_chaos``, ``link_chaos_small``, ``chaos_readout_small``
    * - ``counter_saturation``
      - Empty events with one dead lane and one lane failing its CRC. The
        65,540 events of the test take the per-lane counters past
@@ -177,7 +186,8 @@ the node's crossings.
        at every cycle from a frame's header slot to its last ``o_gt`` beat.
        The offset moves by a seed-chosen stride that shares no factor with
        the span, and a frame opens in the first cycle after each reset.
-     - ``reset_sweep``, ``reset_sweep_small``
+     - ``reset_sweep``, ``reset_sweep_small``,
+       ``reset_sweep_readout_small``
    * - ``tables``
      - Three rounds of random GAIN, TOWER_MASK, EG_ISO_LUT and TAU_ISO_LUT
        contents, each loaded with CTRL.ENABLE clear and followed by a third
@@ -202,9 +212,19 @@ the node's crossings.
        then three enabled lanes of which two send the header, then no lane
        enabled, so no frame opens, then every lane enabled.
      - ``lane_enable``, ``lane_enable_small``
+   * - ``lane_enable_live``
+     - Lane faults as in ``link_chaos`` on up to four lanes, and one
+       LANE_ENABLE word written per event with CTRL.ENABLE set, completing
+       from two cycles before to two after the header slot in two events of
+       three and at a random slot otherwise. The write mostly turns off
+       faulty lanes, now and then one more lane, and one write in eight
+       takes a random value. Frames have the random gaps, so a lane one
+       cycle early can put its header in the trailer slot of the frame
+       before.
+     - ``lane_enable_live_small``
    * - ``latency``
      - Empty, random and fully saturated events in turn.
-     - ``latency``, ``latency_small``
+     - ``latency``, ``latency_small``, ``pslverr_idle_small``
    * - ``registers``
      - Reset values of every register and a few table words, writes and
        reads at unmapped addresses and read-only registers, writes with
@@ -278,6 +298,38 @@ the node's crossings.
        a tau cluster on the same centre and in the same ET bin (section
        "Isolation table entries").
      - ``isolation_entries``, ``isolation_entries_small``
+
+Combined runs
+~~~~~~~~~~~~~
+
+Four tests at 16 x 24 combine options that the tests above run apart. All
+but ``lane_enable_live_small`` use the scenarios of other tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - combination
+   * - ``chaos_readout_small``
+     - ``link_chaos`` lane faults with L1As on every crossing and repeats, a
+       DAQ sink stalled nine cycles in ten with ``o_busy`` obeyed, lanes 0
+       and 14 disabled, gains and tower masks from table files, and
+       ``--apb-noise``
+   * - ``lane_enable_live_small``
+     - ``lane_enable_live`` with L1As on every crossing and repeats. About
+       7,400 L1As over 2,500 events make the 12-bit L1A count of record
+       word 0 wrap at 16 x 24 and rewrite every ring slot about 20 times.
+       Of the other tests only ``bit_race`` (64 x 72) goes past 4,096 L1As.
+   * - ``reset_sweep_readout_small``
+     - the ``reset_sweep`` resets with L1As on every crossing at a trigger
+       latency of 10 crossings and a DAQ sink stalled in 400-cycle bursts,
+       so resets cut L1A matches, record copies and records on the port
+   * - ``extremes_small``
+     - saturated events at pile-up 300 with the seeds and MET_THRESHOLD at
+       0, PU_THRESHOLD and HT_THRESHOLD at the largest field values, gains
+       of 0xFFF, EG_ISO_LUT at 0 and TAU_ISO_LUT at 0xFFFE, and
+       ``--apb-noise``
 
 Required outcomes
 -----------------
@@ -374,8 +426,16 @@ than BUSY_THRESHOLD, a derandomizer overflow fails the run.
 Each L1A is judged twice, by BX ID as the design does and by the crossing it
 asks for, and both must find the same frame. The run fails unless the
 matches equal the L1As for the node's own events less duplicates, too-old
-L1As (refused, expired or rewritten slots) and overflows. Every matched L1A
-must have its record by the end of the run.
+L1As (refused, expired or rewritten slots), overflows and L1As lost in a
+reset. An L1A one cycle before a reset counts as lost, because its match
+would complete in the reset. Every matched L1A must have its record by the
+end of the run.
+
+At 16 x 24 frames sent back to back for tens of thousands of events
+(``counter_saturation``) can run more than an orbit ahead of the crossing
+count. Such a frame shares its BX ID with the crossing an orbit earlier
+that an L1A asks for, so its L1As are judged by BX ID alone, as for a
+relabeled frame.
 
 The ``hidden_slot`` scenario sends frames on every crossing of the node, so
 the oldest slots have not yet expired at 64 x 72. About one frame in five
@@ -475,7 +535,10 @@ kept below 0xFFFF. The sample events come from a generator of their own
 with the run's pile-up and occupancy, so the run sends the same events as
 with the reset tables. A table given with ``--reg`` is kept as given. A
 run of 20 events or more fails unless isolated and non-isolated clusters
-both occur for each kind whose table it wrote.
+both occur for each kind whose table it wrote. The rule is dropped, with a
+note, for a kind whose sample clusters do not split under the written
+table. This happens when a gain near 4 saturates every tower, so every
+isolation is 0xFFFF and the limit stays one below it.
 
 Isolation table entries
 -----------------------
@@ -620,6 +683,28 @@ each kind at each grid:
      - 5
      - 128 and 128
      - 8 and 8 of 8
+
+Rules not checked
+-----------------
+
+The harness does not check these rules of the interface specification:
+
+* The wrap of the 24-bit event number and of EVENT_COUNT, and the
+  saturation of the 32-bit readout counters. They need 16.7 million frames
+  or 2^32 counts, far beyond a simulation run. The 16-bit lane counters are
+  taken past saturation by ``counter_saturation_small``.
+* ``o_gt_valid``, ``o_daq_tvalid`` and ``o_busy`` in the first cycle of a
+  reset. They are checked low from the second reset cycle on, because a
+  registered output still shows the cycle before the reset edge.
+* ``o_pslverr`` low in every cycle after reset until an error completes,
+  unless ``--check-pslverr`` is given. The design fails it.
+* The legal values of the zvj_readout parameters and the elaboration error
+  for any other value. The top-level harness builds only the sizes of
+  zvj_top.
+* The reaction rule of ``o_busy`` for reaction times that are not whole
+  crossings. The upstream model sends L1As in one fixed cycle of a
+  crossing, so a derandomizer overflow fails the run only when the busy
+  reaction in crossings is at most BUSY_THRESHOLD.
 
 Coverage
 --------
