@@ -498,7 +498,7 @@ register stages. The first access cycle of a read is its sample cycle, in
 which the addressed word is picked from the registers (a table word by the
 unit that holds the table), and ``o_pready`` is high in the third access
 cycle with ``o_prdata`` and ``o_pslverr``. ``o_pready`` is high only in the
-access cycle that completes a transfer. While ``i_rst_n`` is low, ``o_pready`` is low and no transfer
+access cycle that completes a transfer, and ``o_pslverr`` only with it. While ``i_rst_n`` is low, ``o_pready`` is low and no transfer
 completes. Unmapped addresses, and writes to read-only registers, complete
 with ``o_pslverr`` high, read data zero and no effect. Writes honour
 ``i_pstrb``. Lanes at or above ``N_PHI`` and eta indices at or above

@@ -23,14 +23,11 @@ Every run checks:
   match and of the end of the record before, and the L1A outcomes and
   ``o_busy`` against the readout rules,
 * the APB responses, ``o_pready`` high only in the access cycle that
-  completes a transfer, every counter read against its value in the read's
+  completes a transfer, ``o_pslverr`` high only in such a cycle, every counter read against its value in the read's
   sample cycle, and all counters and status at the end of the run,
 * that no assertion of the design fails.
 
-``--check-pslverr`` adds a check that ``o_pslverr`` stays low in every cycle
-after reset until a transfer completes with an error. It is off by default
-because the design fails it (test ``pslverr_idle_small`` in
-``dv/tests/known_issues.txt``). ``--apb-noise`` drives random values on the
+``--apb-noise`` drives random values on the
 APB bits that the register block must ignore (``i_pprot``,
 ``i_paddr[1:0]`` and ``i_pwdata`` of reads), held for each transfer.
 
@@ -696,8 +693,6 @@ The harness does not check these rules of the interface specification:
 * ``o_gt_valid``, ``o_daq_tvalid`` and ``o_busy`` in the first cycle of a
   reset. They are checked low from the second reset cycle on, because a
   registered output still shows the cycle before the reset edge.
-* ``o_pslverr`` low in every cycle after reset until an error completes,
-  unless ``--check-pslverr`` is given. The design fails it.
 * The legal values of the zvj_readout parameters and the elaboration error
   for any other value. The top-level harness builds only the sizes of
   zvj_top.

@@ -265,7 +265,9 @@ module zvj_regs
 
   assign o_pready  = i_rst_n && i_psel && i_penable && (i_pwrite || read_ready);
   assign o_prdata  = read_data;
-  assign o_pslverr = i_pwrite ? write_error : read_error;
+  // The error flags are decoded from addr_r, which in a setup cycle still
+  // holds the address before it, so PSLVERR is shown only with PREADY.
+  assign o_pslverr = o_pready && (i_pwrite ? write_error : read_error);
 
   // WRITE
   assign write_en  = i_psel && i_penable && i_pwrite && i_rst_n && !write_error;

@@ -268,7 +268,6 @@ void Bench::tick() {
     record_end_ = 0;
     late_record_ = false;
     record_shown_ = false;
-    slverr_seen_ = false;
     l1a_since_reset_ = 0;
     record_word_ = 0;
     daq_stalled_ = false;
@@ -331,11 +330,11 @@ void Bench::drive_apb() {
 }
 
 void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
-  // PSLVERR stays low after reset until a transfer completes with an error
+  // PSLVERR is high only in the cycle that completes a transfer
   const bool completing = rst_n && apb_state_ == ApbState::kAccess && dut_->o_pready;
-  if (options_.check_pslverr && rst_n && dut_->o_pslverr && !slverr_seen_ && !completing) {
+  if (rst_n && dut_->o_pslverr && !completing) {
     static const char* const kStates[] = {"idle", "setup", "access"};
-    fail_interface(std::string("o_pslverr high before any error, APB ") + kStates[static_cast<int>(apb_state_)] +
+    fail_interface(std::string("o_pslverr high outside a completing cycle, APB ") + kStates[static_cast<int>(apb_state_)] +
                    (apb_state_ == ApbState::kIdle ? std::string()
                                                   : std::string(apb_op_.write ? " write " : " read ") +
                                                         register_name(apb_op_.address)) +
@@ -377,7 +376,6 @@ void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
   const ApbExpect expect = apb_expect_ ? *apb_expect_ : regs_.expect(apb_op_.write, apb_op_.address);
   const bool slverr = dut_->o_pslverr;
   const uint32_t rdata = dut_->o_prdata;
-  slverr_seen_ |= slverr;
   char text[96];
   if (expect.slverr && *expect.slverr != slverr) {
     std::snprintf(text, sizeof text, ": PSLVERR expected %d, seen %d", *expect.slverr, slverr);

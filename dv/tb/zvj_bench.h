@@ -114,7 +114,6 @@ class Bench {
   int apb_wait_ = 0;
   uint64_t apb_sample_ = 0;              // first access cycle
   std::optional<ApbExpect> apb_expect_;  // read, taken in its sample cycle
-  bool slverr_seen_ = false;             // a transfer completed with PSLVERR since reset
   Rng apb_rng_{11};
   uint64_t apb_noise_ = 0;  // ignored bits of the current transfer
 

@@ -43,8 +43,6 @@ Events:
 Checks and reports:
   --compare                compare every frame with the model, as above
   --latency-histogram      print the number of events per latency
-  --check-pslverr          fail when PSLVERR is high in any cycle after reset
-                           before a transfer completes with an error
   --known-issues FILE      field groups whose misses are counted, not failed
   --require OUTCOME        fail unless the run reaches it: an L1A outcome
                            (matched, unmatched, duplicate, too_old, overflow),
@@ -137,8 +135,6 @@ bool parse(int argc, char** argv, Options& options) {
         return false;
       }
       options.full_occupancy = true;
-    } else if (arg == "--check-pslverr") {
-      options.check_pslverr = true;
     } else if (arg == "--apb-noise") {
       options.apb_noise = true;
     } else if (arg == "--latency-histogram") {

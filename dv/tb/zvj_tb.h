@@ -492,7 +492,6 @@ struct Options {
   std::string known_issues;
   std::vector<std::pair<std::string, std::string>> regs;
   bool apb_noise = false;      // random PPROT, PADDR[1:0] and read PWDATA
-  bool check_pslverr = false;  // PSLVERR low in every cycle until an error completes
 
   // Upstream trigger and DAQ sink
   double l1a_rate = 0.0;       // per crossing

@@ -176,12 +176,6 @@ every run is that of this revision.
   saturated tower and the reset gains, and their limits stay below 0x100.
   The tables of the `tables_files` tests isolate 1 of 480 clusters of each
   kind, and the `tables_mixed` tests isolate about half, in few ET bins.
-- `o_pslverr` is high in the setup cycle of a write that follows an idle
-  APB cycle, before any transfer has completed with an error, where the
-  interface specification requires it low. In the cycle that completes a
-  transfer it is right in every test, so a master that samples it only
-  there, as APB4 does, is not affected. `pslverr_idle_small` (`--check-pslverr`) fails on it and is
-  listed in `dv/tests/known_issues.txt`.
 - Seven mutants survive their tests and are listed with their reasons in
   `dv/tests/known_issues.txt`. m51, m54, m60 and m68 look equivalent, but
   the proof cannot use the invariant that makes them so. m63 mutates a slice
