@@ -65,7 +65,7 @@ mutants-all:
 	bash dv/mutants/run.sh --all
 
 # SYNTHESIS (full size) AND LAYOUT (units at 16 x 24), outside CI
-# RUN names one line of syn/pnr_runs.txt; without it every run is made in turn.
+# RUN names lines of syn/pnr_runs.txt; without it every run is made or reported.
 synth:
 	bash syn/synth.sh
 
@@ -73,7 +73,7 @@ pnr:
 	bash syn/pnr.sh $(RUN)
 
 pnr-report:
-	python3 syn/pnr_report.py
+	python3 syn/pnr_report.py $(RUN)
 
 clean:
 	rm -rf $(BUILD)

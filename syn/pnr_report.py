@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Table of every layout run of syn/pnr_runs.txt, read from the flow's reports."""
+"""Table of the layout runs named on the command line, or of every run of
+syn/pnr_runs.txt, read from the flow's reports."""
 import json
 import pathlib
 import re
@@ -13,11 +14,16 @@ class ReportError(Exception):
     pass
 
 
-def runs():
+def runs(names):
+    table = {}
     for line in (ROOT / "syn/pnr_runs.txt").read_text().splitlines():
         line = line.split("#")[0].split()
         if line:
-            yield line[0], line[1]
+            table[line[0]] = line[1]
+    unknown = [name for name in names if name not in table]
+    if unknown:
+        raise SystemExit(f"not in syn/pnr_runs.txt: {' '.join(unknown)}")
+    return [(name, table[name]) for name in (names or table)]
 
 
 def metrics(path):
@@ -55,30 +61,46 @@ def final_report(path):
     return slacks, nets
 
 
+def resources(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path.relative_to(ROOT)}")
+    text = path.read_text()
+    elapsed = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
+    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not elapsed or not memory:
+        raise ReportError(f"no run time or peak memory in {path.name}")
+    seconds = 0.0
+    for part in elapsed.group(1).split(":"):
+        seconds = 60 * seconds + float(part)
+    return f"{seconds / 60:.0f} min", f"{int(memory.group(1)) / 1024 ** 2:.1f} GB"
+
+
 def row(run):
     logs = ROOT / "build/pnr" / run / "logs/asap7/zvj" / run
     reports = ROOT / "build/pnr" / run / "reports/asap7/zvj" / run
     finish = metrics(logs / "6_report.json")
     route = metrics(logs / "5_2_route.json")
     slacks, (nets, signal_nets) = final_report(reports / "zvj_final.rpt")
+    minutes, memory = resources(ROOT / "build/pnr" / run / "time.log")
     cells = metric(finish, "finish__design__instance__count__stdcell", logs / "6_report.json")
     macros = metric(finish, "finish__design__instance__count__macros", logs / "6_report.json")
     area = metric(finish, "finish__design__instance__area", logs / "6_report.json")
     util = metric(finish, "finish__design__instance__utilization", logs / "6_report.json")
     drc = metric(route, "detailedroute__route__drc_errors", logs / "5_2_route.json")
     cells_text = f"{cells}" + (f" + {macros} macros" if macros else "")
+    util_text = f"{100 * util:.1f} %" if util < 0.1 else f"{100 * util:.0f} %"
     timing = [f"{slacks[c, k][i]:.1f}" for c in CORNERS for k in ("setup", "hold") for i in (0, 1)]
     passed = drc == 0 and nets == signal_nets and all(slacks[c, k][0] >= 0 for c in CORNERS for k in ("setup", "hold"))
-    return [cells_text, f"{area:.0f}", f"{100 * util:.0f} %", f"{nets} of {signal_nets}", str(drc), *timing,
-            "pass" if passed else "FAIL"]
+    return [cells_text, f"{area:.0f}", util_text, f"{nets} of {signal_nets}", str(drc), *timing,
+            minutes, memory, "pass" if passed else "FAIL"]
 
 
 def main():
     header = ["run", "top", "cells", "area um2", "util", "routed nets", "DRC"]
     header += [f"{c} {k} {m}" for c in CORNERS for k in ("setup", "hold") for m in ("WNS", "TNS")]
-    header += ["result"]
+    header += ["run time", "peak memory", "result"]
     rows, status = [], 0
-    for run, top in runs():
+    for run, top in runs(sys.argv[1:]):
         try:
             rows.append([run, top, *row(run)])
         except (ReportError, json.JSONDecodeError) as error:
