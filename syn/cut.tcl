@@ -5,7 +5,12 @@
 # end to end.
 set top $::env(DESIGN_NAME)
 set cut_cells {}
+set drop_wiring 0
 foreach module $::env(ZVJ_CUT) {
+  if {$module eq "wiring"} {
+    set drop_wiring 1
+    continue
+  }
   set cells [tee -q -s result.string select -list "$top/t:$module" "$top/t:$module\$*"]
   if {[string trim $cells] eq ""} {
     error "ZVJ_CUT: no instance of $module in $top"
@@ -28,3 +33,40 @@ foreach module $::env(ZVJ_CUT) {
   }
 }
 puts "ZVJ_CUT: [join $cut_cells {, }]"
+
+# WIRING
+# With "wiring" in the cut list, a connection that has no cell at the top (a
+# port of the top to a cut instance, or one cut instance to another) leaves
+# the run with its ports. It is wiring of the parent, as the wires between
+# units are wiring of zvj_top, and as feedthrough pins it would need a die
+# edge far longer than the cells left. An output port keeps every bit if any
+# bit is driven by a cell, and inputs that then drive nothing leave too.
+if {$drop_wiring} {
+  opt_clean -purge $top
+  insbuf $top
+  set feed [list "$top/i:*" %co1 "$top/t:\$_BUF_" %i]
+  set fed [tee -q -s result.string select -list {*}$feed %co1 "$top/o:*" %i]
+  set driven [tee -q -s result.string select -list "$top/c:*" {*}$feed %d %co1 "$top/o:*" %i]
+  set outputs 0
+  foreach port [split [string trim $fed] "\n"] {
+    set wire "$top/w:[file tail $port]"
+    set readers [tee -q -s result.string select -list $wire %co1 "$top/c:*" %i]
+    if {$port in [split [string trim $driven] "\n"] || [string trim $readers] ne ""} {
+      continue
+    }
+    delete $wire %ci1 "$top/t:\$_BUF_" %i
+    delete -port $wire
+    incr outputs
+  }
+
+  set read [tee -q -s result.string select -list "$top/c:*" %ci1 "$top/i:*" %i]
+  set inputs 0
+  foreach port [split [string trim [tee -q -s result.string select -list "$top/i:*"]] "\n"] {
+    if {$port ni [split [string trim $read] "\n"]} {
+      delete -port "$top/w:[file tail $port]"
+      incr inputs
+    }
+  }
+  opt_clean $top
+  puts "ZVJ_CUT: wiring left out with $outputs output and $inputs input ports"
+}
