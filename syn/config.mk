@@ -64,7 +64,9 @@ export TNS_END_PERCENT   = 100
 export PRE_CTS_TCL       = $(ZVJ_ROOT)/syn/reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(ZVJ_ROOT)/syn/final_report.tcl
 
-# Hold is repaired with 10 ps to spare, because detailed routing moves it by a
-# few picoseconds after the last repair (zvj_link_rx ended at -3.2 ps at BC
-# without the margin).
-export HOLD_SLACK_MARGIN = 10
+# Hold is repaired at both corners after clock tree synthesis and after
+# global routing, never after detailed routing, so the margin must cover the
+# move from global-route estimates to the extracted routes. zvj_readout ended
+# at -6.7 ps at BC with a 10 ps margin, a move of about 17 ps at the
+# write-data pins of its object ring macros.
+export HOLD_SLACK_MARGIN = 25
