@@ -23,9 +23,11 @@ Flow
      - lays out every run of ``syn/pnr_runs.txt`` in turn.
        ``make pnr RUN=name`` lays out one of them.
    * - ``make pnr-report``
-     - prints one table from the layout reports. It fails when a report, a
-       section of one or a line is missing or cannot be read, and when a run
-       has an unrouted net, a DRC violation or negative slack.
+     - prints one table from the layout reports, with the run time and peak
+       memory of each run. ``make pnr-report RUN="a b"`` reports the named
+       runs only. It fails when a report, a section of one or a line is
+       missing or cannot be read, and when a run has an unrouted net, a DRC
+       violation or negative slack.
    * - ``make gatesim``
      - synthesizes zvj_top at 16 x 24 (``make gatesim-synth``) and runs the
        netlist in the harness (``make gatesim-compare``) and, from X, in
@@ -94,6 +96,21 @@ so that a parent with a large child can be laid out without it. A path
 through a cut instance is then timed in pieces against the port budget, not
 end to end.
 
+The glue of a parent, the cells at its own level beside its submodules, is
+laid out by a run of the parent with every submodule cut. In zvj_jet and
+zvj_eg_tau the glue is the column info delay line with the event masks (the
+zvj_win_info instance, which stays in the run) and the seed thresholds read
+from the snapshot. In zvj_sums it is the tag and kind line beside the CORDIC
+and the CORDIC input select. The cut lists of these runs end with
+``wiring``, which also leaves out every connection that has no cell at the
+parent's level, from a port of the parent to a cut instance or from one cut
+instance to another. Such a connection is a wire of the parent, just as the
+wires between units are wires of zvj_top. Kept as feedthrough ports, these
+wires make the zvj_jet run 7,481 port bits wide and the zvj_eg_tau run
+11,165, against 327 and 322 without them, and a die edge long enough for
+them takes far more memory to route than these machines can spare (section
+"Run log").
+
 .. list-table::
    :header-rows: 1
    :widths: 14 16 50 20
@@ -113,19 +130,22 @@ end to end.
    * - zvj_jet
      - 65,929
      - ``jet_strip`` (15,700), ``jet_window`` (43,800), ``jet_cand``
-       (3,147), ``jet_pileup`` (2,236)
-     - about 264 (column info, seed threshold)
+       (3,147), ``jet_pileup`` (2,236), ``jet_glue`` (436, column info and
+       seed threshold)
+     - none (wiring only)
    * - zvj_eg_tau
      - 78,891
      - ``eg_tau_strip`` (17,300), ``eg_tau_window`` (37,500),
        ``eg_tau_iso`` (17,293 without its tables), ``iso_table`` (18,261,
-       serves both isolation tables)
-     - 503 (column info, thresholds)
+       serves both isolation tables), ``eg_tau_glue`` (516, column info and
+       thresholds)
+     - none (wiring only)
    * - zvj_sums
      - 62,724
      - ``sums_select`` (2,524), ``cordic`` (11,200), ``met_vector``
-       (16,600), ``mht_vector`` (20,700), ``sums_store`` (1,849)
-     - about 345 (tag and kind beside the CORDIC, its input select)
+       (16,600), ``mht_vector`` (20,700), ``sums_store`` (1,849),
+       ``sums_glue`` (311, tag and kind beside the CORDIC, its input select)
+     - none (wiring only)
    * - zvj_frame_tx
      - 1,302
      - ``frame_tx``
@@ -151,7 +171,8 @@ Cell counts
 
 The counts of zvj_calib, ``eg_tau_iso``, ``iso_table`` and zvj_regs are of
 revision d50b7cf, after the tables moved beside their readers, and the others
-are of earlier revisions whose RTL those units still have. zvj_regs had
+are of earlier revisions whose RTL those units still have. The three glue
+runs were synthesized on revision 1a1642a. zvj_regs had
 41,067 cells before its read was pipelined and the tables left it, and the
 move took it from about 5,100 port bits to 390. ``eg_tau_iso`` went from
 about 6,700 port bits to about 2,700 plus the ports of its two cut tables.
@@ -172,7 +193,10 @@ Constraints
   port sees the same insertion delay as a neighbouring unit's flop would.
 * The clock uncertainty is 40 ps for setup and 10 ps for hold, where jitter
   cancels. The input transition is 20 ps.
-* Hold is repaired with 10 ps to spare.
+* Hold is repaired at both corners with 25 ps to spare, after clock tree
+  synthesis and again after global routing. Nothing repairs it after
+  detailed routing, so the margin covers the move from global-route
+  estimates to the extracted routes (section "Run log").
 * The reset is a false path until the clock tree is built, because it is
   unbuffered before placement. ``syn/reset_timing.tcl`` removes that
   exception before clock tree synthesis, so the reset is timed from then on.
@@ -209,11 +233,20 @@ after routing, fillers excluded.
    ``mht_vector``, "27,728", "3,580", 46 %, "26,866 of 26,866", 0, +286.9 / 0, +54.0 / 0, "+1,028.3 / 0", +21.5 / 0, pass, 269dfb1
    ``regs``, "8,084", "1,148", 47 %, "7,718 of 7,718", 0, +691.5 / 0, +90.4 / 0, "+1,217.8 / 0", +38.4 / 0, pass, d50b7cf
    ``readout``, "36,815 and 4 macros", "15,220", 31 %, "33,729 of 33,729", 0, +912.6 / 0, +59.6 / 0, "+1,296.3 / 0", -6.7 / -13.0, FAIL, 6306c94
+   ``jet_glue``, 664, 95, 24 %, "554 of 554", 0, "+1,421.4 / 0", +80.9 / 0, "+1,607.6 / 0", +36.0 / 0, pass, 1a1642a
+   ``eg_tau_glue``, 792, 112, 24 %, "708 of 708", 0, "+1,468.5 / 0", +78.7 / 0, "+1,631.8 / 0", +34.0 / 0, pass, 1a1642a
+   ``sums_glue``, 670, 65, 22 %, "691 of 691", 0, +916.9 / 0, +85.0 / 0, "+1,141.3 / 0", +36.9 / 0, pass, 1a1642a
 
 ``frame_tx`` ran without a hold margin, and ``cordic`` and ``jet_strip``
 with a hold uncertainty of 40 ps and a 20 ps margin. Both are stricter than
 the SDC now in use, and the RTL of those units has not changed since. The
-RTL of every run above is that of revision 3e820fb.
+RTL of every run above but the glue runs is that of revision 3e820fb. The
+glue runs were laid out on revision 1a1642a with ``syn/pnr.sh``, the script
+of ``make pnr RUN=name``, and their figures are those of
+``make pnr-report RUN="jet_glue eg_tau_glue sums_glue"``. The other runs
+above, the glue runs included, were made with a hold margin of 10 ps. The
+margin is now 25 ps (section "Constraints"), and of these runs only
+``jet_cand`` has been laid out again with it (section "Run log").
 
 ``readout`` misses hold at BC by 6.7 ps (section "Run log"). The runs
 ``jet_window``, ``eg_tau_window``, ``sort_jet`` and ``sort_clu`` have not
@@ -238,14 +271,88 @@ Run times and peak memory of the passing runs:
   minutes and 8.7 GB on five cores.
 * ``regs`` took 43 minutes and 3.2 GB on two cores, and ``readout`` 2 hours
   25 minutes and 15.0 GB on four cores, most of it in detailed routing.
+* ``jet_glue``, ``eg_tau_glue`` and ``sums_glue`` took 7, 8 and 7 minutes
+  and 1.2 GB each on two cores beside two layouts.
+
+The first ``jet_glue`` attempt, on revision ac04c62, kept the wiring of
+zvj_jet as ports, 7,481 port bits with 3,610 feedthrough buffers, and took a
+core of 48,800 um2
+(0.7 % utilisation) to place them at the default pin spacing of two tracks
+on M4 and M5. Detailed routing held 9.4 GB after a tenth of its first pass,
+and we stopped it. The glue runs have left the wiring out since (section
+"Units and cuts").
 
 The first ``readout`` attempt routed every net with no DRC violation and met
 setup at both corners, but missed hold at BC by 6.7 ps (TNS -13.0 ps). The
 failing endpoints are write-data pins of the object ring macros
 (``fakeram7_256x256``), whose library hold time is 50 ps and whose clock pins
-sit at the end of a long clock tree branch. Hold is repaired at the WC corner
+sit at the end of a long clock tree branch. Hold was repaired at both corners
 with a 10 ps margin, and the BC clock skew to the macros ate it after
-routing. A second attempt has not been made.
+routing. The macros have one Liberty model, which serves both corners. A
+second attempt has not been made.
+
+We read how this version of the OpenROAD flow scripts repairs hold
+(``cts.tcl``, ``global_route.tcl``, ``detail_route.tcl``,
+``final_report.tcl``, the ``repair_timing_helper`` of ``util.tcl`` and
+``variables.yaml``):
+
+* ``repair_timing`` repairs setup and hold after clock tree synthesis, on
+  placement parasitics, unless ``SKIP_CTS_REPAIR_TIMING`` is set. Placement
+  repairs setup only.
+* It runs again after global routing, on global-route parasitics, unless
+  ``SKIP_INCREMENTAL_REPAIR`` is set.
+* Both repairs take ``HOLD_SLACK_MARGIN``, ``SETUP_SLACK_MARGIN`` and
+  ``TNS_END_PERCENT``.
+* Nothing repairs timing after detailed routing. The final report extracts
+  the routes with OpenRCX and times them. The only hook after detailed
+  routing is ``POST_DETAIL_ROUTE_TCL``, which would have to extract, repair,
+  place and route the change itself.
+* The repair takes the worst hold slack over every corner of ``CORNERS``, so
+  BC drives it in our runs. On the clock tree database of ``jet_glue``, with
+  hold slacks of +82.8 ps at WC and +36.2 ps at BC, ``repair_timing -hold
+  -hold_margin 60`` found 184 endpoints to repair, which only the BC slacks
+  can give.
+
+A larger margin is therefore the smallest change, and ``syn/config.mk`` now
+sets ``HOLD_SLACK_MARGIN`` to 25 ps, for every run. If the repair after
+global routing reached its 10 ps margin at the readout's macro pins, the
+extracted routes moved them by 16.7 ps, and 25 ps leaves about 8 ps beyond
+that. The margin was checked on ``jet_cand`` on revision 06021ba, laid out
+with ``syn/pnr.sh`` on two cores, against its run with 10 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``jet_cand``
+     - 10 ps margin (revision 6589131)
+     - 25 ps margin (revision 06021ba)
+   * - cells
+     - 5,031
+     - 5,407
+   * - area, utilisation
+     - 1,018 um2, 42 %
+     - 1,045 um2, 43 %
+   * - routed nets, DRC
+     - 5,108 of 5,108, 0
+     - 5,484 of 5,484, 0
+   * - WC setup / hold WNS (ps)
+     - +1,012.0 / +43.1
+     - +1,012.0 / +54.9
+   * - BC setup / hold WNS (ps)
+     - +1,427.6 / +12.9
+     - +1,426.8 / +21.0
+   * - TNS, every corner and check
+     - 0
+     - 0
+
+The run with 25 ps passes with the same setup slack. It inserted 312 hold
+buffers after clock tree synthesis and 67 after global routing, and left
+global routing with a worst hold slack of +25.0 ps, which ended at +21.0 ps
+at BC on the extracted routes. It took 39 minutes and 2.6 GB beside two layouts. Its
+figures are those of ``make pnr-report RUN=jet_cand``, and the row of
+section "Layout results" stays that of the 10 ps run.
+
+``readout`` has not been laid out with the new margin.
 
 The earlier ``link_rx`` attempts missed hold at BC or stopped at the flow's
 limit of hold buffers, because inputs were timed against the ideal clock

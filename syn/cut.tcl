@@ -35,12 +35,9 @@ foreach module $::env(ZVJ_CUT) {
 puts "ZVJ_CUT: [join $cut_cells {, }]"
 
 # WIRING
-# With "wiring" in the cut list, a connection that has no cell at the top (a
-# port of the top to a cut instance, or one cut instance to another) leaves
-# the run with its ports. It is wiring of the parent, as the wires between
-# units are wiring of zvj_top, and as feedthrough pins it would need a die
-# edge far longer than the cells left. An output port keeps every bit if any
-# bit is driven by a cell, and inputs that then drive nothing leave too.
+# "wiring" in the cut list also removes every connection without a cell at
+# the top, because it is a wire of the parent and would otherwise take a pair
+# of feedthrough pins. An output port stays whole if a cell drives any bit.
 if {$drop_wiring} {
   opt_clean -purge $top
   insbuf $top

@@ -115,11 +115,12 @@ beside two layouts, with the mutant stage on one row per RTL file (37 rows).
 
 The units are laid out at 16 x 24, by submodule where a unit is large
 (implementation notes, sections "Units and cuts" and "Layout results"). Of
-the 23 runs of `syn/pnr_runs.txt`, 15 pass and `readout` fails (`make pnr`,
+the 26 runs of `syn/pnr_runs.txt`, 18 pass and `readout` fails (`make pnr`,
 figures from `make pnr-report`). A pass routes every net with no DRC
 violation and no negative slack at the WC or BC corner. Slacks are in ps,
 and cells are standard cells after routing, fillers excluded. The RTL of
-every run is that of this revision.
+every run is that of this revision. The runs of the table were made with a
+hold margin of 20 ps or less, before it went to 25 ps.
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
@@ -139,6 +140,9 @@ every run is that of this revision.
 | `mht_vector` | 27,728 | 46 % | +286.9 | +21.5 | 269dfb1 |
 | `regs` | 8,084 | 47 % | +691.5 | +38.4 | d50b7cf |
 | `readout` (fails) | 36,815 and 4 macros | 31 % | +912.6 | -6.7 | 6306c94 |
+| `jet_glue` | 664 | 24 % | +1,421.4 | +36.0 | 1a1642a |
+| `eg_tau_glue` | 792 | 24 % | +1,468.5 | +34.0 | 1a1642a |
+| `sums_glue` | 670 | 22 % | +916.9 | +36.9 | 1a1642a |
 
 ## Known issues
 
@@ -150,11 +154,14 @@ every run is that of this revision.
 - `readout` misses hold at BC by 6.7 ps (TNS -13.0 ps) in its first
   attempt, at the write-data pins of the object ring macros, whose clock
   pins sit at the end of a long clock tree branch. Setup, routing and DRC
-  pass (implementation notes, section "Run log").
-- About 260, 500 and 350 cells of zvj_jet, zvj_eg_tau and zvj_sums (column
-  info, thresholds, the tag line beside the CORDIC) sit in no layout run, and
-  paths through a cut instance are timed only in pieces against the port
-  budget.
+  pass. The flow repairs hold at both corners but not after detailed
+  routing, and the hold margin has since gone from 10 to 25 ps to cover
+  that. `readout` has not been laid out again with it (implementation
+  notes, section "Run log").
+- The glue runs (`jet_glue`, `eg_tau_glue`, `sums_glue`) lay out the cells
+  at the parent's own level and leave out its wiring between submodules and
+  ports, which no run lays out, as with the wiring between units. Paths
+  through a cut instance are timed only in pieces against the port budget.
 - The whole-chip synthesis (`make synth`) and the gate-level runs
   (`make gatesim`) are of the RTL from before the tables moved into
   zvj_calib and zvj_eg_tau, and have not been repeated.
