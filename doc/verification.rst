@@ -135,13 +135,13 @@ the node's crossings.
      - BX IDs 6 and 12 on the two halves of the lanes or on alternate lanes,
        and three BX IDs on the lanes in turn. In every tenth event only half
        the lanes send a header, so no frame may open.
-     - ``bx_split``, ``bx_split_small``
+     - ``bx_split``, ``bx_split_small``, ``gatesim_bx_split_small``
    * - ``link_chaos``
      - Half the events have one to four lane faults of a random kind:
        silent, one cycle early or late, valid lost from a slot on or for one
        to three slots, a bad header or trailer marker, a CRC flip or a
        flipped BX ID bit. Frames are at least one cycle apart.
-     - ``link_chaos``, ``link_chaos_small``
+     - ``link_chaos``, ``link_chaos_small``, ``gatesim_links_small``
    * - ``counter_saturation``
      - Empty events with one dead lane and one lane failing its CRC. The
        65,540 events of the test take the per-lane counters past
@@ -271,7 +271,7 @@ the node's crossings.
        unsaturated core of ET 256 or more. Before each event the tables are
        written one below, at or one above the isolation of the leading
        cluster of each cell. The scenario requires ``isolation``.
-     - ``isolation``, ``isolation_small``
+     - ``isolation``, ``isolation_small``, ``gatesim_isolation_small``
 
 Required outcomes
 -----------------

@@ -13,12 +13,18 @@ GATESIM_MACROS := dv/models/fakeram7_256x256.v dv/models/fakeram7_64x256.v
 GATESIM_VL_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATESIM_CELLS)) dv/gatesim/zvj_gate_flop.v
 GATESIM_TIME := /usr/bin/time -v -o
 
-# One top-level test with L1As and records, compared with the model. Gains,
-# tower masks and isolation tables come from files, and a slow DAQ with
-# BUSY_THRESHOLD at 4 raises o_busy.
-# The arguments are those of the RTL test gatesim_stimulus_small, so that CI
-# notices when the stimulus stops meeting the checks below.
-GATESIM_TEST := $(shell sed -n 's/^gatesim_stimulus_small zvj_sim_small //p' dv/tests/tests.txt)
+# COMPARE RUNS
+# Each run takes the arguments of the RTL test of its name, so that CI
+# notices when a stimulus stops meeting the bounds below.
+#  - gatesim_stimulus_small: L1As and records, gains, tower masks and
+#    isolation tables from files, and a slow DAQ with BUSY_THRESHOLD at 4
+#    that raises o_busy
+#  - gatesim_links_small: lane faults of every kind on fully occupied
+#    events, with saturated towers and L1As
+#  - gatesim_bx_split_small: lanes split between BX IDs, with L1As
+#  - gatesim_isolation_small: clusters at and one above their table entry,
+#    also at ET 256 or more
+GATESIM_TESTS := gatesim_stimulus_small gatesim_links_small gatesim_bx_split_small gatesim_isolation_small
 
 # BLOCKS
 # Verilator holds about 5 GB once it has read the whole 78 MB netlist, and
@@ -36,42 +42,32 @@ GATESIM_SPLIT := $(GATESIM)/split
 # Each run can be made alone, and make -k gatesim runs the second when the
 # first fails.
 gatesim: gatesim-compare gatesim-reset
-	@bash dv/gatesim/report.sh $(GATESIM) "$(GATESIM_RESET_CYCLES)"
+	@bash dv/gatesim/report.sh $(GATESIM) "$(GATESIM_RESET_CYCLES)" "$(GATESIM_TESTS)"
 
-# The run must also have compared at least GATESIM_MIN_EVENTS events with
-# jets, clusters and sums, sent at least one record, seen o_busy rise at the
-# port and seen isolated and non-isolated clusters of both kinds.
-GATESIM_MIN_EVENTS := 20
+# Lower bounds on the summary of each run, read by compare_check.awk
+GATESIM_LEAST_gatesim_stimulus_small := passed=20 objects=20 records=1 busy_rises=1 \
+	eg_isolated=1 eg_not_isolated=1 tau_isolated=1 tau_not_isolated=1
+GATESIM_LEAST_gatesim_links_small := passed=20 objects=20 records=1 \
+	SAT=1 LINK_ERROR=1 LOST_VALID=1 TRAILER=1 header_errors=1 trailer_errors=1
+GATESIM_LEAST_gatesim_bx_split_small := passed=20 objects=10 records=1 BX_SPLIT=1
+GATESIM_LEAST_gatesim_isolation_small := passed=20 objects=20 SAT=1 \
+	eg_isolated=1 eg_not_isolated=1 eg_at_entry=1 eg_above_entry=1 eg_high_et=1 \
+	tau_isolated=1 tau_not_isolated=1 tau_at_entry=1 tau_above_entry=1 tau_high_et=1
+
+# One compare run as a line of shell, setting status on a failure
+gatesim_compare_run = echo "$(1):"; \
+	args=$$(sed -n 's/^$(1) zvj_sim_small //p' dv/tests/tests.txt); \
+	if [ -z "$$args" ]; then echo "gatesim-compare: no $(1) line in dv/tests/tests.txt"; status=1; else \
+	$(GATESIM_TIME) $(GATESIM)/$(1).time $(GATESIM)/zvj_sim_gate $$args \
+		+verilator+rand+reset+2 +verilator+seed+1 >$(GATESIM)/$(1).log 2>&1 || status=1; \
+	grep -E "^zvj_sim: (expected|readout: [0-9]+ records|readout: o_busy rose|isolation (e/gamma|tau):|[0-9]+ events passed)|failures$$" \
+		$(GATESIM)/$(1).log; \
+	awk -v test=$(1) -v least="$(GATESIM_LEAST_$(1))" -f dv/gatesim/compare_check.awk \
+		$(GATESIM)/$(1).log || status=1; fi;
 
 gatesim-compare: $(GATESIM)/zvj_sim_gate
-	@test -n "$(strip $(GATESIM_TEST))" || { echo "gatesim-compare: no gatesim_stimulus_small line in dv/tests/tests.txt"; exit 1; }
 	@status=0; \
-	$(GATESIM_TIME) $(GATESIM)/test.time $(GATESIM)/zvj_sim_gate $(GATESIM_TEST) \
-		+verilator+rand+reset+2 +verilator+seed+1 >$(GATESIM)/test.log 2>&1 || status=1; \
-	grep -E "with jets|records|o_busy rose|isolation (e/gamma|tau):|events passed|failures$$" $(GATESIM)/test.log; \
-	awk -v least=$(GATESIM_MIN_EVENTS) ' \
-		/^zvj_sim: expected [0-9]+ events with jets/ { objects = $$3 } \
-		/^zvj_sim: readout: [0-9]+ records/ { records = $$3 } \
-		/^zvj_sim: readout: o_busy rose [0-9]+ times/ { rises = $$5 } \
-		/^zvj_sim: isolation (e\/gamma|tau): [0-9]+ isolated, [0-9]+ not isolated,/ { \
-			kind = $$3; sub(/:$$/, "", kind); isolated[kind] = $$4; not_isolated[kind] = $$6 } \
-		/^zvj_sim: [0-9]+ events passed, 0 failed$$/ { passed = $$2 } \
-		END { \
-			if (objects == "" || records == "" || passed == "" || rises == "" || \
-			    !("e/gamma" in isolated) || !("tau" in isolated)) { \
-				print "gatesim-compare: summary lines missing"; exit 1 } \
-			bad = 0; \
-			if (objects < least || passed < least || records < 1) { \
-				printf "gatesim-compare: %d events with objects, %d passed, %d records\n", objects, passed, records; \
-				bad = 1 } \
-			if (rises < 1) { print "gatesim-compare: o_busy never rose"; bad = 1 } \
-			for (kind in isolated) \
-				if (isolated[kind] < 1 || not_isolated[kind] < 1) { \
-					printf "gatesim-compare: %s clusters: %d isolated, %d not isolated\n", \
-						kind, isolated[kind], not_isolated[kind]; \
-					bad = 1 } \
-			exit bad \
-		}' $(GATESIM)/test.log || status=1; \
+	$(foreach test,$(GATESIM_TESTS),$(call gatesim_compare_run,$(test))) \
 	exit $$status
 
 # Reset lengths of the reset check, in cycles. One cycle is the shortest

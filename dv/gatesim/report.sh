@@ -3,11 +3,16 @@ set -uo pipefail
 
 dir=${1:-build/gatesim}
 reset_cycles=${2:-8}
+tests=${3:-gatesim_stimulus_small}
 
 # STEP TIMES
 # A step that has not run in this build is listed as such, never left out.
 printf "%-28s %12s %12s\n" step elapsed "peak memory"
-steps=(synth:synthesis verilate:"Verilator build" test:"Verilator test" iverilog:"Icarus compile")
+steps=(synth:synthesis verilate:"Verilator build")
+for test in $tests; do
+  steps+=("$test:$test")
+done
+steps+=(iverilog:"Icarus compile")
 for cycles in $reset_cycles; do
   steps+=("reset_$cycles:Icarus run, reset $cycles")
 done
