@@ -278,12 +278,40 @@ Gate-level runs
 ---------------
 
 ``make gatesim`` uses the 16 x 24 netlist of zvj_top
-(``make gatesim-synth``). The netlist was synthesized on revision 6d00462,
-with 533,277 cells, 4 of them RAM macros, in 46 minutes and 2.5 GB. The
-RTL, the flow configuration, the SDC and the synthesis script had not
-changed by revision 3e820fb, so it is the netlist of that RTL, from before
-the tables moved into zvj_calib and zvj_eg_tau. The runs below were made on
-revision af63cd0 and have not been repeated on the current RTL.
+(``make gatesim-synth``). We synthesized it on revision 5c236cc, with the
+gain, tower-mask and isolation tables in zvj_calib and zvj_eg_tau, and it
+has 547,472 cells, 4 of them RAM macros. The runs below were made on
+revision 33663d3, which changed only the compare stimulus and its checks, so
+its RTL, flow configuration, SDC and synthesis script are those of the
+netlist. Every step ran at nice 10 on at most two cores beside three layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - measured by
+     - elapsed
+     - peak memory
+   * - synthesis
+     - ``make gatesim-synth``
+     - 58 min
+     - 2.35 GiB
+   * - Verilator build of netlist and harness
+     - ``make gatesim-compare``
+     - 32 min
+     - 1.85 GiB
+   * - each compare run
+     - ``make gatesim-compare``
+     - 16 to 40 s
+     - 0.03 GiB
+   * - Icarus compile
+     - ``make gatesim-reset``
+     - 2.0 min
+     - 5.79 GiB
+   * - each Icarus run
+     - ``make gatesim-reset``
+     - 2.7 min
+     - 2.03 GiB
 
 ``make gatesim-compare`` runs the harness on the netlist with the
 platform's combinational cell models, the RAM macro models and the plain
@@ -291,38 +319,81 @@ flop of ``dv/gatesim/zvj_gate_flop.v``. A whole-netlist Verilator build
 holds about 5 GB before it starts code generation and did not finish in 30
 minutes. ``dv/gatesim/split_netlist.py`` therefore writes one file per
 module, and every module of 20,000 cells or more is built alone as a
-Verilator library, two at a time. The build took 21 minutes and 2.1 GB
-under load, of which 7.5 minutes for the top and the harness.
+Verilator library, two at a time. This netlist gives 12 such blocks of
+20,486 to 91,493 cells and leaves 90,130 cells at the top. The top and the
+harness took 10 minutes of the build.
 
-The test is the RTL test ``gatesim_stimulus_small``, the ``readout``
-scenario with 40 events and an L1A in every crossing, with the gains and
-tower masks of ``dv/tests/cases/``, the isolation tables of ``luts/``,
-BUSY_THRESHOLD at 4 and a DAQ that stalls in half of the cycles. The target
-fails with fewer than 20 events that have jets, both cluster kinds and
-nonzero sums, without a record, when ``o_busy`` never rises at the port, or
-when a cluster kind lacks isolated or non-isolated clusters. On the
-netlist every event and record matched the model in 16 seconds:
+The target makes four runs, each with the arguments of the RTL test of the
+same name, so that ``make test`` notices when a stimulus stops reaching its
+bounds. A run fails when the harness finds a mismatch with the model or a
+missing record, when its test line is missing, or when a figure of its
+summary is missing or below its bound (``GATESIM_LEAST_<test>`` in
+``dv/gatesim/gatesim.mk``).
 
 .. list-table::
    :header-rows: 1
 
-   * - quantity
-     - result
-   * - events with jets, both cluster kinds and nonzero sums
-     - 40
-   * - L1As
-     - 380, 17 of them withheld while ``o_busy`` was high
-   * - records
-     - 33
-   * - ``o_busy``
-     - rose 6 times, high in 377 cycles
-   * - e/gamma clusters
-     - 125 isolated, 195 not isolated
-   * - tau clusters
-     - 82 isolated, 238 not isolated
+   * - run
+     - stimulus
+     - bounds checked by the target
+   * - ``gatesim_stimulus_small``
+     - ``readout`` scenario, 40 events, an L1A in every crossing, gains and
+       tower masks of ``dv/tests/cases/``, isolation tables of ``luts/``,
+       BUSY_THRESHOLD at 4 and a DAQ that stalls in half of the cycles
+     - 20 events passed and with jets, both cluster kinds and nonzero sums,
+       one record, one rise of ``o_busy`` at the port, isolated and
+       non-isolated clusters of both kinds
+   * - ``gatesim_links_small``
+     - ``link_chaos`` scenario at full occupancy, 80 events, an L1A in every
+       other crossing and a DAQ that stalls in 30 % of the cycles
+     - 20 events passed and with objects, one record, one event each with
+       SAT, LINK_ERROR, LOST_VALID and TRAILER, one lane header error and
+       one lane trailer error
+   * - ``gatesim_bx_split_small``
+     - ``bx_split`` scenario, 80 events, L1As and DAQ as above
+     - 20 events passed, 10 with objects, one record, one event with
+       BX_SPLIT
+   * - ``gatesim_isolation_small``
+     - ``isolation`` scenario, 60 events, without L1As
+     - 20 events passed and with objects, one event with SAT, and for both
+       cluster kinds isolated and non-isolated clusters, clusters at and one
+       above their table entry, and a cluster of ET 256 or more at or one
+       above its entry
 
-The earlier stimulus (``--daq-stall 0.3``, reset tables) also passed on this
-netlist.
+Every event and record of the four runs matched the model on the netlist.
+The figures are from the model, as printed by the harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - events passed
+     - records
+     - content
+   * - ``gatesim_stimulus_small``
+     - 40
+     - 33
+     - 40 events with objects. 380 L1As, 17 of them withheld while
+       ``o_busy`` was high. ``o_busy`` rose 6 times and was high in 377
+       cycles. e/gamma clusters 125 isolated and 195 not, tau clusters 82
+       and 238
+   * - ``gatesim_links_small``
+     - 80
+     - 45
+     - SAT in 64 events, LINK_ERROR in 33, LOST_VALID in 21, TRAILER in 22.
+       76 lane header errors (lost valid included) and 26 lane trailer
+       errors
+   * - ``gatesim_bx_split_small``
+     - 72
+     - 10
+     - BX_SPLIT and LINK_ERROR in 48 events. The other 8 events send a
+       header on half the lanes and open no frame, as specified
+   * - ``gatesim_isolation_small``
+     - 60
+     - none
+     - SAT in 40 events. e/gamma clusters 113 isolated and 65 not, 63 at
+       their table entry, 64 one above it and 14 of ET 256 or more beside
+       it. Tau clusters 134 and 79, 74, 76 and 18
 
 ``make gatesim-reset`` starts the netlist from X in Icarus with the
 platform's cell models and no initial value anywhere. It holds reset for 8
@@ -330,7 +401,6 @@ cycles in one run and for 1 cycle in another, and then checks
 ``o_gt_valid``, ``o_gt_first``, ``o_gt_last``, ``o_daq_tvalid``,
 ``o_daq_tlast``, ``o_busy``, ``o_pready`` and ``o_pslverr`` in each of the
 next 400 cycles. Both runs pass with all eight outputs known in all 400
-cycles. The Icarus compile took 1.7 minutes and 5.7 GB, and each run about 3
-minutes and 2.0 GB. An earlier netlist (revision 96e0716) failed on
-``o_pslverr`` until the first register read completed, because the read
-error flop had no reset.
+cycles. An earlier netlist (revision 96e0716) failed on ``o_pslverr`` until
+the first register read completed, because the read error flop had no
+reset.

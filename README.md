@@ -92,8 +92,14 @@ implementation notes (section "Flow").
 
 The CI figures are from `make ci` (`.ci/run` on a clean clone) on revision
 bf261a0, where all 96 top-level tests pass. Later revisions changed only the
-mutant subset that CI runs and the documents. That run took CIMIN minutes
-beside two layouts, with the mutant stage on one row per RTL file (37 rows).
+mutant subset that CI runs, the documents and the gate-level compare. That
+run took CIMIN minutes beside two layouts, with the mutant stage on one row
+per RTL file (37 rows).
+
+The gate-level compare added three top-level tests (`gatesim_links_small`,
+`gatesim_bx_split_small`, `gatesim_isolation_small`). They pass on revision
+33663d3 (`bash dv/run_tests.sh '^gatesim_'`), where the whole of `make test`
+has not been run.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
@@ -108,8 +114,8 @@ beside two layouts, with the mutant stage on one row per RTL file (37 rows).
 | sorter and readout properties | `make formal` | all seven proofs pass, five of them unbounded (verification notes, section "Formal proofs") | bf261a0 |
 | mutants | `make mutants-all` and `make mutants` | 83 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank, where no other line matches an operator: 70 killed, 4 proved equivalent, 2 waived (`dv/mutants/waived.tsv`), 7 listed as known issues. Rows m01 to m77 ran in full on revision 8c70f54, whose RTL predates the table move, and the rows of the files the move changed, m78 to m86, the equivalence proofs and the rows whose test changed ran again on this RTL (verification notes, section "Mutants") | 8c70f54, bf261a0 |
 | 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +609 ps, 1,255,107 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d72ea7f |
-| gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 6d00462) | every event and record of `gatesim_stimulus_small` matched the model | af63cd0 |
-| known outputs after reset from X | `make gatesim-reset` (same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | af63cd0 |
+| gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 5c236cc, tables in zvj_calib and zvj_eg_tau) | every event and record of `gatesim_stimulus_small`, `gatesim_links_small`, `gatesim_bx_split_small` and `gatesim_isolation_small` matched the model, with L1As and o_busy, saturated towers, lane faults of every kind, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | 33663d3 |
+| known outputs after reset from X | `make gatesim-reset` (same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | 33663d3 |
 
 ## Layout
 
@@ -155,11 +161,11 @@ every run is that of this revision.
   info, thresholds, the tag line beside the CORDIC) sit in no layout run, and
   paths through a cut instance are timed only in pieces against the port
   budget.
-- The whole-chip synthesis (`make synth`) and the gate-level runs
-  (`make gatesim`) are of the RTL from before the tables moved into
-  zvj_calib and zvj_eg_tau, and have not been repeated.
-- The gate-level compare run has no saturated tower, link error or BX split,
-  and no cluster of ET 256 or more beside an isolation table entry.
+- The whole-chip synthesis (`make synth`) is of the RTL from before the
+  tables moved into zvj_calib and zvj_eg_tau, and has not been repeated.
+- The gate-level compare runs four stimuli at 16 x 24. Resets in flight,
+  table writes under traffic, counter saturation and the register race
+  scenarios have run only on the RTL.
 - `bit_race` aims its reads with the harness's own delays, so its race counts
   are counted on the harness's timeline. FRAME_OPEN is not read while
   CTRL.ENABLE or the lane enables change.
