@@ -129,14 +129,14 @@ them takes far more memory to route than these machines can spare (section
      - none
    * - zvj_jet
      - 65,929
-     - ``jet_strip`` (15,700), ``jet_window`` (43,800), ``jet_cand``
+     - ``jet_strip`` (15,700), ``jet_window`` (43,462), ``jet_cand``
        (3,147), ``jet_pileup`` (2,236), ``jet_glue`` (436, column info and
        seed threshold)
      - none (wiring only)
    * - zvj_eg_tau
      - 78,891
-     - ``eg_tau_strip`` (17,300), ``eg_tau_window`` (37,500),
-       ``eg_tau_iso`` (17,293 without its tables), ``iso_table`` (18,261,
+     - ``eg_tau_strip`` (17,300), ``eg_tau_window`` (38,171),
+       ``eg_tau_iso`` (17,159 without its tables), ``iso_table`` (18,261,
        serves both isolation tables), ``eg_tau_glue`` (516, column info and
        thresholds)
      - none (wiring only)
@@ -160,18 +160,95 @@ them takes far more memory to route than these machines can spare (section
      - none
    * - zvj_sort
      - 209,264
-     - ``sort_jet`` (40,237, without its network and compare matrices),
+     - ``sort_jet`` (39,517, without its network and compare matrices),
        ``sort_jet_net`` (11,174), ``sort_jet_rank`` (14,210, serves all three
        matrices), ``sort_clu`` (32,590, without its network, serves e/gamma
        and tau), ``sort_clu_net`` (24,315)
      - none (wiring only)
 
+The five runs that have not been laid out were synthesized again on revision
+6341b46 with ``ZVJ_RUN=name bash syn/synth.sh``, one at a time at nice 10
+beside two layouts. Port bits are those of the run's top module in the
+flow's ``synth_stat.txt`` report, and the time is the elapsed time of the
+synthesis step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cut
+     - cells
+     - port bits
+     - synthesis
+   * - ``jet_window``
+     - none
+     - 43,462
+     - 2,013
+     - 3 min 13 s
+   * - ``eg_tau_window``
+     - none
+     - 38,171
+     - 3,364
+     - 2 min 33 s
+   * - ``sort_jet``
+     - network and compare matrices
+     - 40,237
+     - 4,298
+     - 1 min 50 s
+   * - ``sort_jet``
+     - the same and ``wiring``
+     - 39,517
+     - 3,578
+     - 1 min 47 s
+   * - ``sort_clu``
+     - network
+     - 32,590
+     - 1,794
+     - 2 min 17 s
+   * - ``sort_clu``
+     - the same and ``wiring``
+     - 32,590
+     - 1,794
+     - 2 min 23 s
+   * - ``eg_tau_iso``
+     - both isolation tables
+     - 17,223
+     - 3,288
+     - 1 min 14 s
+   * - ``eg_tau_iso``
+     - the same and ``wiring``
+     - 17,159
+     - 3,224
+     - 1 min 13 s
+
+In ``sort_jet`` and ``eg_tau_iso``, ``wiring`` leaves out feedthrough
+buffers and nothing else. In ``sort_jet`` these are 720 buffers that carry
+the keys of the network's column list to the two running compare matrices,
+and in ``eg_tau_iso`` 64 that carry the entry index, write data and strobes
+of the table port to both tables. Both runs now take ``wiring``. With 3,578
+port bits, ``sort_jet`` takes 30 % utilisation, which fills its die edge
+about as much as 20 % did with the feedthroughs (at two tracks a pin on M4
+and M5). ``eg_tau_iso`` keeps 30 %. The ``sort_clu`` network is fed by
+registers of the run and read by its registers and compare matrices, so
+``wiring`` changes nothing there and the run stays as it was.
+
+zvj_jet_window and zvj_eg_tau_window contain no submodule, so no cut can
+split them. Apart from the seed comparisons, every phi of a window is
+computed on its own, and zvj_jet_window at 12 phi
+(``ZVJ_GRID=small ZVJ_PARAMS="N_PHI 12" bash syn/synth.sh zvj_jet_window``)
+has 21,820 cells and 1,017 port bits, about half of ``jet_window``.
+Splitting either window in phi would still need an RTL change, because the
+jet seed treats phi 0 apart and the e/gamma-tau seed compares every phi with
+both neighbours, across the wrap.
+
 Cell counts
 -----------
 
-The counts of zvj_calib, ``eg_tau_iso``, ``iso_table`` and zvj_regs are of
-revision d50b7cf, after the tables moved beside their readers, and the others
-are of earlier revisions whose RTL those units still have. The three glue
+The counts of ``jet_window``, ``eg_tau_window``, ``eg_tau_iso``,
+``sort_jet`` and ``sort_clu`` are of revision 6341b46. Those of zvj_calib,
+``iso_table`` and zvj_regs are of revision d50b7cf, after the tables moved
+beside their readers, and the others are of earlier revisions whose RTL
+those units still have. The three glue
 runs were synthesized on revision 1a1642a. zvj_regs had
 41,067 cells before its read was pipelined and the tables left it, and the
 move took it from about 5,100 port bits to 390. ``eg_tau_iso`` went from
