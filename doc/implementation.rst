@@ -225,10 +225,11 @@ In ``sort_jet`` and ``eg_tau_iso``, ``wiring`` leaves out feedthrough
 buffers and nothing else. In ``sort_jet`` these are 720 buffers that carry
 the keys of the network's column list to the two running compare matrices,
 and in ``eg_tau_iso`` 64 that carry the entry index, write data and strobes
-of the table port to both tables. Both runs now take ``wiring``. With 3,578
-port bits, ``sort_jet`` takes 30 % utilisation, which fills its die edge
-about as much as 20 % did with the feedthroughs (at two tracks a pin on M4
-and M5). ``eg_tau_iso`` keeps 30 %. The ``sort_clu`` network is fed by
+of the table port to both tables. ``sort_jet`` now takes ``wiring``, and
+with 3,578 port bits 30 % utilisation, which fills its die edge about as
+much as 20 % did with the feedthroughs (at two tracks a pin on M4 and M5).
+``eg_tau_iso`` was laid out without ``wiring`` (section "Layout results"),
+and its line keeps the cut it was laid out with. The ``sort_clu`` network is fed by
 registers of the run and read by its registers and compare matrices, so
 ``wiring`` changes nothing there and the run stays as it was.
 
