@@ -18,12 +18,17 @@ Every run checks:
   ``o_gt_valid``, first and last beats, and a latency of exactly 42 cycles
   from trailer to last beat,
 * MET and MHT against double precision, within 0.25 GeV + 0.2 %,
-* every DAQ record against the model's frame, in L1A order and held under
-  backpressure, with its first word on the port within 24 cycles of its
-  match and of the end of the record before, and the L1A outcomes and
-  ``o_busy`` against the readout rules,
+* every DAQ record against the model's frame, in L1A order, with its first
+  word on the port within 24 cycles of its match and of the end of the
+  record before, and the L1A outcomes and ``o_busy`` against the readout
+  rules,
+* the AXI4-Stream handshake in every cycle outside reset: ``o_daq_tvalid``,
+  ``o_daq_tdata`` and ``o_daq_tlast`` held while ``i_daq_tready`` is low,
+  ``o_daq_tvalid`` high to the end of a record, and never high with no
+  record waiting,
 * the APB responses, ``o_pready`` high only in the access cycle that
-  completes a transfer, ``o_pslverr`` high only in such a cycle, every counter read against its value in the read's
+  completes a transfer, ``o_pslverr`` high only in such a cycle and never
+  during reset, every counter read against its value in the read's
   sample cycle, and all counters and status at the end of the run,
 * that no assertion of the design fails.
 
@@ -231,6 +236,13 @@ the node's crossings.
        written away from its reset value and read back, and read again after
        a reset in the middle of a frame. ``--events`` has no effect.
      - ``registers``, ``registers_small``
+   * - ``register_map``
+     - Two passes over the whole address space. Every word is written in
+       random order with random data and with no, some or all byte strobes,
+       then every word is read in random order and all counters and status
+       are read. A write that lands on another word shows in the reads.
+       Working values are then written and ``--events`` events follow.
+     - ``register_map_small``, ``register_map``
    * - ``readout``
      - Random events on the node's crossings, with one crossing of the node
        in four frame lengths left empty. After seven eighths of the events
@@ -249,6 +261,12 @@ the node's crossings.
        for the last 20 frames fall 12 or 40 cycles before or after the age
        limit. More frames follow, with L1As for some of the old BX IDs.
      - ``readout_expiry``, ``readout_expiry_small``
+   * - ``expiry_edges``
+     - Frames on the node's crossings, each with an L1A in the cycle of its
+       last beat or the cycle after it. The last 20 frames get a second L1A
+       in the last cycle of the ring age or the cycle after it. The four
+       combinations alternate over the frames.
+     - ``readout_expiry_edges_small``, ``readout_expiry_edges``
    * - ``orbit_wrap``
      - Frames across the end of an orbit, with the wrap in the middle of the
        run. The last frame of the orbit and the first of the next get an L1A
@@ -323,6 +341,11 @@ but ``lane_enable_live_small`` use the scenarios of other tests.
      - the ``reset_sweep`` resets with L1As on every crossing at a trigger
        latency of 10 crossings and a DAQ sink stalled in 400-cycle bursts,
        so resets cut L1A matches, record copies and records on the port
+   * - ``derandomizer_freed_small``
+     - ``readout`` with BUSY_THRESHOLD at 0, an upstream that goes on for 30
+       crossings after ``o_busy`` rises and a DAQ sink stalled every other
+       cycle, so the derandomizer is full and overflows often and matches
+       take the entry of a record that ends in their cycle
    * - ``extremes_small``
      - saturated events at pile-up 300 with the seeds and MET_THRESHOLD at
        0, PU_THRESHOLD and HT_THRESHOLD at the largest field values, gains
@@ -348,6 +371,10 @@ given more than once, and an unknown name fails the run.
    * - ``hidden``
      - L1As meet an older slot hidden by a newer frame with their BX ID, also
        in the cycle before the hiding and in its first cycle
+   * - ``freed_entry``
+     - an L1A is matched in the cycle in which the last word of a record is
+       accepted, with every derandomizer entry taken before it, so the match
+       takes the entry that record frees
    * - ``wrap``
      - L1As are matched for crossings less than a ring age before and after
        the start of the same orbit

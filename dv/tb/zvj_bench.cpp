@@ -408,6 +408,7 @@ void Bench::fail_interface(const std::string& text) {
 void Bench::monitor(bool rst_n) {
   if (!rst_n) {
     if (dut_->o_pready) fail_interface("o_pready during reset");
+    if (dut_->o_pslverr) fail_interface("o_pslverr during reset");
     // Registered outputs may still show the cycle before the reset edge.
     if (was_reset_) {
       if (dut_->o_gt_valid) fail_interface("o_gt_valid during reset");
@@ -882,6 +883,7 @@ void Bench::decide_l1a() {
         fail_interface("derandomizer overflow although the upstream obeys o_busy");
       continue;
     }
+    if (record_freed_ == cycle_ && records_.size() == kDerandomizerEntries - 1) ++freed_takes_;
     frame->accepted = true;
     ++outcomes_[kMatched];
     if (!l1a.judged) ++unjudged_matches_;
@@ -952,12 +954,13 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
                    std::to_string(record_matches_.front()) + ") and the end of the record before (cycle " +
                    std::to_string(record_end_) + ")");
   }
-  if (!valid || !ready) return;
-
-  if (records_.empty()) {
-    fail_interface("DAQ word with no accepted L1A");
+  // TVALID with nothing to send, also while TREADY is low
+  if (valid && records_.empty()) {
+    fail_interface(std::string("DAQ word with no accepted L1A") + (ready ? "" : ", TREADY low"));
     return;
   }
+  if (!valid || !ready) return;
+
   const Record& record = records_.front();
   if (data != record[record_word_] || last != (record_word_ == 20)) {
     char text[160];
@@ -968,6 +971,7 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
     fail_interface(text);
   }
   if (++record_word_ == 21) {
+    if (records_.size() == kDerandomizerEntries) record_freed_ = cycle_;
     records_.pop_front();
     record_matches_.pop_front();
     record_end_ = cycle_;
@@ -1344,6 +1348,10 @@ int Bench::finish() {
   if (wraps)
     std::printf("zvj_sim: readout: matched L1As on both sides of %llu orbit starts\n",
                 static_cast<unsigned long long>(wraps));
+  if (freed_takes_)
+    std::printf("zvj_sim: readout: %llu matches took the entry of a record that ended in their cycle, with the "
+                "derandomizer full before it\n",
+                static_cast<unsigned long long>(freed_takes_));
   if (hidden_l1as_ || hidden_last_)
     std::printf("zvj_sim: readout: %llu L1As met an older slot hidden by a newer frame with their BX ID, %llu in the "
                 "first cycle of the hiding, %llu in the cycle before it\n",
@@ -1352,7 +1360,8 @@ int Bench::finish() {
   const std::map<std::string, uint64_t> reached = {
       {"matched", outcomes_[kMatched]}, {"unmatched", outcomes_[kUnmatched]}, {"duplicate", outcomes_[kDuplicate]},
       {"too_old", outcomes_[kTooOld]},  {"overflow", outcomes_[kOverflow]},   {"busy", busy_cycles_},
-      {"wrap", wraps},                  {"hidden", std::min({hidden_l1as_, hidden_first_, hidden_last_})}};
+      {"wrap", wraps},                  {"hidden", std::min({hidden_l1as_, hidden_first_, hidden_last_})},
+      {"freed_entry", freed_takes_}};
   report_isolation();
   report_isolation_entries();
   report_counter_reads();

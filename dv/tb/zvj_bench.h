@@ -217,6 +217,8 @@ class Bench {
   uint64_t busy_port_cycles_ = 0;
   uint64_t live_cycles_ = 0;
   size_t peak_records_ = 0;
+  uint64_t record_freed_ = UINT64_MAX;  // cycle the last record ended with the derandomizer full
+  uint64_t freed_takes_ = 0;          // matches that took that entry in its cycle
 
   // RESULTS
   std::vector<std::string> required_;

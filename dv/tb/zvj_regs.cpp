@@ -488,12 +488,6 @@ ApbExpect RegModel::expect(bool write, uint32_t address) const {
   const std::optional<uint32_t> value = read_value(address, mapped, read_only);
   result.slverr = !mapped || (write && read_only);
   if (!write) result.rdata = *result.slverr ? 0 : value;
-
-  // The upper TOWER_MASK word of a lane holds no tower when N_ETA <= 32. We
-  // treat it as mapped and reading zero, but do not judge its error response.
-  if (address >= reg::kTowerMask && address < reg::kTowerMask + 8 * kNPhi && ((address >> 2) & 1) &&
-      tower_mask_bits(1) == 0)
-    result.slverr.reset();
   return result;
 }
 

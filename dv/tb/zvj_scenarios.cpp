@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <functional>
 #include <iostream>
 #include <numeric>
@@ -573,6 +574,29 @@ class Scenario {
     for (int event = count; event < options_.events; ++event) send_on_crossing(random_event(), cursor_);
     for (size_t event = sent.size() - 20; event < sent.size(); event += 3)
       bench_.l1a(crossing_start(cursor_ + 400) + 11 * event, sent[event].second);
+  }
+
+  // L1As at both edges of a slot's life: in the cycle of the last beat and
+  // the one after it, and in the last cycle of the expiry window and the one
+  // after it. L1As closer than a crossing to the one before are dropped.
+  void expiry_edges() {
+    const int count = std::max(options_.events, 24);
+    const uint64_t age = 8448;
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    for (int event = 0; event < count; ++event) {
+      const uint64_t start = send_on_crossing(random_event(), cursor_);
+      const uint64_t last_beat = start + kTrailerSlot + kSpecLatency;
+      asks.push_back({last_beat + (event % 2), bx_});
+      if (event + 20 >= count) asks.push_back({last_beat + age + ((event / 2) % 2), bx_});
+    }
+    std::sort(asks.begin(), asks.end());
+    uint64_t last = 0;
+    for (const auto& ask : asks) {
+      if (last && ask.first < last + kCrossingCycles) continue;
+      bench_.l1a(ask.first, ask.second);
+      last = ask.first;
+    }
+    cursor_ = last + 100;
   }
 
   // Reset while a record is on the DAQ port. In the first cycle after it an
@@ -2069,6 +2093,45 @@ class Scenario {
     for (int event = 0; event < 2; ++event) send(plan(random_event()), random_gap());
   }
 
+  // Two passes over the whole 4 KB address space: a write of random data and
+  // strobes (none, some or all) to every word in random order, then a read of
+  // every word. A write that lands on another word shows in the reads.
+  void register_map() {
+    std::vector<uint32_t> addresses;
+    for (uint32_t address = 0; address < 0x1000; address += 4) addresses.push_back(address);
+    for (int pass = 0; pass < 2; ++pass) {
+      std::shuffle(addresses.begin(), addresses.end(), rng_);
+      for (uint32_t address : addresses) {
+        const uint32_t kind = uniform(rng_, 4);
+        const uint32_t strb = kind == 0 ? 0 : kind == 1 ? 0xF : uniform(rng_, 1, 15);
+        bench_.apb_write(bench_.cycle(), address, static_cast<uint32_t>(rng_()), strb);
+      }
+      settle();
+      std::shuffle(addresses.begin(), addresses.end(), rng_);
+      for (uint32_t address : addresses) bench_.apb_read(bench_.cycle(), address);
+      settle();
+      bench_.audit();
+    }
+
+    // Working values, then traffic
+    const std::vector<std::pair<uint32_t, uint32_t>> working = {
+        {reg::kCtrl, 0},          {reg::kSticky, 7},        {reg::kJetSeed, 10},     {reg::kEgSeed, 4},
+        {reg::kTauSeed, 8},       {reg::kPuThreshold, 8},   {reg::kMetThreshold, 1}, {reg::kHtThreshold, 40},
+        {reg::kBusyThreshold, 3}, {reg::kLaneEnable, ~0u}, {reg::kLaneEnable + 4, ~0u}, {reg::kLaneEnable + 8, ~0u}};
+    for (const auto& value : working) bench_.apb_write(bench_.cycle(), value.first, value.second);
+    for (int eta = 0; eta < kNEta; ++eta) bench_.apb_write(bench_.cycle(), reg::kGain + 4 * eta, 0x04000400);
+    for (int word = 0; word < 2 * kNPhi; ++word) bench_.apb_write(bench_.cycle(), reg::kTowerMask + 4 * word, 0);
+    for (int index = 0; index < 128; ++index) {
+      bench_.apb_write(bench_.cycle(), reg::kEgIsoLut + 4 * index, 0xFFFF);
+      bench_.apb_write(bench_.cycle(), reg::kTauIsoLut + 4 * index, 0xFFFF);
+    }
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
+    settle();
+    for (int event = 0; event < options_.events; ++event) send(plan(random_event()), random_gap());
+    settle();
+    bench_.audit();
+  }
+
  private:
   static zvj::GenConfig config(double pileup, bool full) {
     zvj::GenConfig result;
@@ -2122,8 +2185,10 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"lane_enable_live", [&] { scenario.lane_enable_live(); }},
       {"latency", [&] { scenario.latency(); }},
       {"registers", [&] { scenario.registers(); }},
+      {"register_map", [&] { scenario.register_map(); }},
       {"readout", [&] { scenario.readout(); }},
       {"expiry", [&] { scenario.expiry(); }},
+      {"expiry_edges", [&] { scenario.expiry_edges(); }},
       {"orbit_wrap", [&] { scenario.orbit_wrap(); }},
       {"readout_reset", [&] { scenario.readout_reset(); }},
       {"counter_race", [&] { scenario.counter_race(); }},

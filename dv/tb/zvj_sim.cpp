@@ -48,7 +48,10 @@ Checks and reports:
                            (matched, unmatched, duplicate, too_old, overflow),
                            busy, hidden (L1As for an older slot hidden by a
                            newer frame with its BX ID, also in the cycle
-                           before and the first cycle of the hiding), races
+                           before and the first cycle of the hiding),
+                           freed_entry (a match taking the derandomizer
+                           entry of a record that ends in its cycle, with
+                           every entry taken before it), races
                            (reads of every counter meeting its updates at the
                            end of the setup and sample cycles and in the wait
                            states, a header error from lost valid at the end
