@@ -241,7 +241,10 @@ the node's crossings.
        random order with random data and with no, some or all byte strobes,
        then every word is read in random order and all counters and status
        are read. A write that lands on another word shows in the reads.
-       Working values are then written and ``--events`` events follow.
+       Working values are then written and ``--events`` events follow,
+       while every word is read once more in random order, half of them
+       after a write that must change nothing (no strobes to a writable
+       word, any strobes to a read-only or unmapped one).
      - ``register_map_small``, ``register_map``
    * - ``readout``
      - Random events on the node's crossings, with one crossing of the node

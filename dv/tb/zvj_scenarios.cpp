@@ -2127,6 +2127,17 @@ class Scenario {
     }
     bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
     settle();
+
+    // Every word read again while the events run, with writes that must
+    // change nothing: no strobes to a writable word, any strobes elsewhere
+    std::shuffle(addresses.begin(), addresses.end(), rng_);
+    for (uint32_t address : addresses) {
+      if (uniform(rng_, 2)) {
+        const bool writable = !bench_.registers().expect(true, address).slverr.value_or(true);
+        bench_.apb_write(bench_.cycle(), address, static_cast<uint32_t>(rng_()), writable ? 0 : uniform(rng_, 16));
+      }
+      bench_.apb_read(bench_.cycle(), address);
+    }
     for (int event = 0; event < options_.events; ++event) send(plan(random_event()), random_gap());
     settle();
     bench_.audit();
