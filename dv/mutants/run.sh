@@ -64,22 +64,52 @@ run_one() {
   # EQUIVALENCE PROOF
   # A script of equiv/ reads the design as gold/rtl from its label gold: and
   # the mutant as rtl from its label gate:. Yosys matches the two netlists and
-  # proves every matched signal equal by induction, and every script of the
-  # row must pass. eqy is not used: its sat strategy proved a write flag
-  # stuck at 1 equal to the design, and its sby strategy cuts the reset term
-  # of write_en away from the flag it gates.
+  # proves every matched signal equal by induction. A script may end in its
+  # own label equiv: with other equivalence steps, for example to leave a
+  # register unmatched or to look more cycles back. eqy is not used: its sat
+  # strategy proved a write flag stuck at 1 equal to the design, and its sby
+  # strategy cuts the reset term of write_en away from the flag it gates.
+  # An .sby file of equiv/ is a miter proof that reads gold/rtl and rtl from
+  # the copy. Each of its tasks must end in PASS with at least one assertion,
+  # or one cover in a cover task, and every proof of the row must pass.
   local proofs
-  proofs=$(ls dv/mutants/equiv/"$id".ys dv/mutants/equiv/"$id"_*.ys 2>/dev/null)
+  proofs=$(ls dv/mutants/equiv/"$id".ys dv/mutants/equiv/"$id"_*.ys \
+    dv/mutants/equiv/"$id".sby dv/mutants/equiv/"$id"_*.sby 2>/dev/null)
   if [ -n "$proofs" ]; then
     ln -s "$root" "$dir/gold"
-    local proof name
+    local proof name steps gate_end tasks task select status kind checks
     for proof in $proofs; do
+      if [[ "$proof" == *.sby ]]; then
+        name=$(basename "$proof" .sby)
+        tasks=$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $1 }' "$proof")
+        [ -n "$tasks" ] || tasks=all
+        for task in $tasks; do
+          select=$task
+          [ "$task" != all ] || select=
+          (cd "$dir" && timeout 1800 sby -f -d "sby_${name}_$task" "$proof" $select > "sby_${name}_$task.log" 2>&1)
+          status=$(awk 'NR == 1 { print $1 }' "$dir/sby_${name}_$task/status" 2>/dev/null)
+          kind=assert
+          grep -q '^mode cover' "$dir/sby_${name}_$task/config.sby" 2>/dev/null && kind=cover
+          checks=$(cat "$dir/sby_${name}_$task"/model/design*.smt2 2>/dev/null | grep -c "yosys-smt2-$kind")
+          if [ "$status" != PASS ] || [ "$checks" = 0 ]; then
+            echo "$id NOTEQUIV $file:$line, $name $task ${status:-ERROR} with $checks ${kind}s, see $dir/sby_${name}_$task.log ($((SECONDS - start)) s)"
+            return
+          fi
+        done
+        continue
+      fi
       name=$(basename "$proof" .ys)
+      steps="async2sync; dffunmap; equiv_make gold gate equiv; hierarchy -top equiv
+          equiv_simple -seq 2; equiv_induct -seq 2; equiv_status -assert"
+      gate_end=
+      if grep -q '^equiv:' "$proof"; then
+        steps="script $root/$proof equiv:"
+        gate_end=equiv
+      fi
       if ! (cd "$dir" && timeout 900 yosys -q -l "equiv_$name.log" -p "
           script $root/$proof gold:gate; flatten; rename -top gold; design -stash gold
-          script $root/$proof gate:; flatten; rename -top gate; design -copy-from gold -as gold gold
-          async2sync; dffunmap; equiv_make gold gate equiv; hierarchy -top equiv
-          equiv_simple -seq 2; equiv_induct -seq 2; equiv_status -assert" > /dev/null 2>&1); then
+          script $root/$proof gate:$gate_end; flatten; rename -top gate; design -copy-from gold -as gold gold
+          $steps" > /dev/null 2>&1); then
         echo "$id NOTEQUIV $file:$line, $name failed, see $dir/equiv_$name.log ($((SECONDS - start)) s)"
         return
       fi
@@ -97,7 +127,15 @@ run_one() {
     return
   fi
   local binary=${command%% *}
-  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 > "$dir/build.log" 2>&1; then
+
+  # Verilator builds some illegal selects by dropping them, so the mutant
+  # must first elaborate in slang at both grids.
+  if ! (cd "$dir" && slang --quiet -f rtl/zvj.f --top zvj_top \
+      && slang --quiet -DZVJ_N_ETA=16 -DZVJ_N_PHI=24 -f rtl/zvj.f --top zvj_top) > "$dir/build.log" 2>&1; then
+    echo "$id NOBUILD $file:$line, slang, see $dir/build.log"
+    return
+  fi
+  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 >> "$dir/build.log" 2>&1; then
     echo "$id NOBUILD $file:$line, see $dir/build.log"
     return
   fi
