@@ -629,25 +629,124 @@ the table is committed before any of its rows is run. A row leaves the
 table only if it does not build or its line is gone.
 
 ``dv/mutants/run.sh`` applies each row to its own copy of the tree and runs
-its test. A build error or a wall-clock time-out is reported and is never a
-kill. A row with a script in ``dv/mutants/equiv/`` is judged by an
-equivalence proof alone: Yosys reads the design and the mutant, matches the
-two netlists (``equiv_make``) and proves every matched signal equal
-(``equiv_simple`` and ``equiv_induct``, with ``equiv_status -assert``). We
-do not use eqy for this. Its ``sat`` strategy proved a write flag stuck at 1
-equal to the design, and its ``sby`` strategy judges each partition apart,
-so it cut the reset term of ``write_en`` away from the flag it gates and
-failed an equivalent row. The Yosys script was checked against three
-mutants that are not equivalent, and fails each.
+its test. The mutant must first elaborate in slang at both grids, because
+Verilator builds some illegal selects by dropping them. A build error, a
+slang error or a wall-clock time-out is reported and is never a kill.
+
+A row with a proof in ``dv/mutants/equiv/`` is judged by that proof alone,
+and every proof of the row must pass:
+
+* A Yosys script (``.ys``) reads the design and the mutant, matches the two
+  netlists (``equiv_make``) and proves every matched signal equal
+  (``equiv_simple`` and ``equiv_induct``, two cycles back, with
+  ``equiv_status -assert``). A script can give its own steps after the label
+  ``equiv:``. We use this where a register differs by design in a reset
+  cycle: the register is left unmatched (``rename -hide``) and its readers
+  are proved equal over more cycles, which carries the reset invariant.
+  The default steps were checked against three mutants that are not
+  equivalent, and fail each.
+* An SBY file (``.sby``) proves a miter of gold and mutant under its own
+  input rules. Each task must end in PASS with at least one assertion, and a
+  cover task shows that the rules still allow the traffic of interest.
+
+We do not use eqy for this. Its ``sat`` strategy proved a write flag stuck
+at 1 equal to the design, and its ``sby`` strategy judges each partition
+apart, so it cut the reset term of ``write_en`` away from the flag it gates
+and failed an equivalent row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 46 16
+
+   * - row
+     - proof
+     - context and invariant
+     - time
+   * - m34, m62, m73
+     - Yosys, two cycles
+     - the mutated line is in a branch that no instance builds
+     - not rerun
+   * - m78
+     - Yosys, two cycles
+     - zvj_regs, ``write_en`` already carries ``i_rst_n``
+     - not rerun
+   * - m51
+     - Yosys, up to five cycles, lane counts and BX reference unmatched
+     - zvj_link_rx at 16 x 24. The counts are stale for two cycles after
+       reset, while ``enable_r3`` keeps every frame closed
+     - 44 s
+   * - m54
+     - Yosys, two cycles
+     - zvj_readout at the size of its formal proofs, with the rings mapped
+       to flip-flops. ``beat_first_r`` is loaded with ``beat_valid_r`` and
+       already carries the valid term
+     - 68 s
+   * - m60
+     - Yosys, two cycles, ``step_phase_r`` unmatched
+     - zvj_sort_topk as the jet list of the 16 x 24 build. Every reader of
+       ``step_phase_r`` is gated by ``step_valid_r``, which the same reset
+       clears
+     - 289 s
+   * - m64
+     - SBY miter, k-induction to depth 14, and a cover of a third event's
+       load
+     - zvj_sort_topk inside the input contract of its formal proofs (3 lanes
+       top 2 and 4 lanes top 3, keys of 4 bits). Keys are unique within an
+       event (design notes, section "Tie order"), so only zero entries tie
+     - 881 s, of which 736 s for 4 lanes
+   * - m68
+     - Yosys, up to four cycles, jet values of zvj_sums_select unmatched
+     - zvj_jet driving zvj_sums at 16 x 24, wired as in zvj_top. An invalid
+       jet lane has ET 0 except in the cycle after reset, when the candidate
+       column info is still invalid
+     - 204 s
+
+The times are from one run of ``run.sh`` with ``MUTANT_JOBS=1``, beside
+layout runs on the same machine. Every proof added for m51, m54, m60, m64
+and m68 was also run on a mutant of the same lines that is not equivalent,
+and fails. The mutants were the lane count reset in every cycle, the beat
+valid without the first flag, the running lists swapped, the rank compare
+reversed (a counterexample at step 11) and the jet phi match dropped. The
+swapped lists and the dropped phi match left over a thousand cells unproven
+in ``equiv_simple`` and were stopped by the 900 s limit in
+``equiv_induct``. The m64 miter holds the outputs of both sides at zero in
+the reset cycle, because registers that the reset loads still hold their
+free initial values there.
+
+The m64 proof covers the two harness sizes only, not the 15 lanes and top
+12 of the product. The m54 proof runs the readout with 4 slots and 2
+derandomizer entries, because the product rings do not fit in flip-flops.
+
+m63 (``OUT_SIZE < K`` made ``OUT_SIZE <= K`` in zvj_sort_net) left the
+table. Where ``OUT_SIZE`` equals ``K`` the mutant selects
+``o_list[K-1:K]``, which slang rejects. Verilator drops it with a SELRANGE
+warning, so the simulated mutant was the design itself and its test could
+not fail. A new draw from that file gives ``side_r[DEPTH]``, which is past
+the end of its array and does not elaborate either, so no row replaced m63
+and zvj_sort_net keeps one row.
 
 ``make mutants`` (CI) runs the rows of ``dv/mutants/subset.txt``, the
 lowest-numbered row of every unit (the RTL files that share the word after
 ``zvj_``), and ``make mutants-all`` runs every row. One row per file took
 13 minutes on two cores, too much of the CI budget. Mutant builds compile
-the harness at ``-O0`` (``SIM_OPT``), which about halves a build. A row that is neither killed nor proved equivalent fails the run
-unless it is waived in ``dv/mutants/waived.tsv`` (two rows at most, each
-with its reason) or listed with its reason in ``dv/tests/known_issues.txt``.
-Rows that survived the test first named and were killed by a test added
-later name that test: m40 and m69 (``reset_sweep_small``) and m85
-(``thresholds_small``, the only scenario that changes TAU_SEED between
-events).
+the harness at ``-O0`` (``SIM_OPT``), which about halves a build. A row that
+is neither killed nor proved equivalent fails the run unless it is waived in
+``dv/mutants/waived.tsv`` (two rows at most, each with its reason) or
+listed with its reason in ``dv/tests/known_issues.txt``. Rows that survived
+the test first named and were killed by a test added later name that test:
+m40 and m69 (``reset_sweep_small``) and m85 (``thresholds_small``, the only
+scenario that changes TAU_SEED between events).
+
+m71 (the MET store written on every cycle but a MET capture) is the one
+known issue. It looks equivalent in the product. zvj_sums_vector gives the
+MET vector and its tag from the same column beat, and link_rx keeps the tag
+on the trailer beat and the beat after it, so the idle CORDIC slots after a
+MET capture write the same MET into the entry before its MHT capture. No
+test can show a difference. We checked this once with assertions in a copy
+of zvj_sums that is not kept in the tree. In ``met_accuracy_small``,
+``random_small_s4``, ``reset_sweep_small`` and ``link_chaos_small`` every
+first column came after at least two invalid beats, the tag changed only on
+a first column, and at each of the 2,164 MHT captures the entry that the
+mutant would hold equalled the design's. A proof would need that column
+stream rule as an input rule of zvj_sums and about 30 cycles of the vector
+sums and the CORDIC, and was not made.

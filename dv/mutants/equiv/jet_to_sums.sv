@@ -3,21 +3,21 @@
 module jet_to_sums
   import zvj_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  col_info_t                    i_col_info,
-    input  tower_t      [     N_PHI-1:0] i_col_tower,
-    input  col_info_t                    i_rho_info,
-    input  logic        [     RHO_W-1:0] i_rho,
-    input  thresholds_t [  EV_DEPTH-1:0] i_snap,
-    output sums_t                        o_sums
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  col_info_t                              i_col_info,
+    input  tower_t      [   N_PHI-1:0]             i_col_tower,
+    input  col_info_t                              i_rho_info,
+    input  logic        [   RHO_W-1:0]             i_rho,
+    input  thresholds_t [EV_DEPTH-1:0]             i_snap,
+    output logic        [   N_PHI-1:0][ SUM9_W-1:0] o_sum9_et,
+    output logic        [   N_PHI-1:0][NSAT9_W-1:0] o_sum9_nsat,
+    output sums_t                                  o_sums
 );
 
-  col_info_t                                  jet_info;
-  logic      [N_JET_LANES-1:0]                jet_cand_valid;
-  jet_t      [N_JET_LANES-1:0]                jet_cand;
-  logic      [      N_PHI-1:0][ SUM9_W-1:0]   sum9_et;
-  logic      [      N_PHI-1:0][NSAT9_W-1:0]   sum9_nsat;
+  col_info_t                   jet_info;
+  logic      [N_JET_LANES-1:0] jet_cand_valid;
+  jet_t      [N_JET_LANES-1:0] jet_cand;
 
   zvj_jet u_jet (
       .i_clk       (i_clk),
@@ -30,8 +30,8 @@ module jet_to_sums
       .o_cand_info (jet_info),
       .o_cand_valid(jet_cand_valid),
       .o_cand      (jet_cand),
-      .o_sum9_et   (sum9_et),
-      .o_sum9_nsat (sum9_nsat)
+      .o_sum9_et   (o_sum9_et),
+      .o_sum9_nsat (o_sum9_nsat)
   );
 
   zvj_sums u_sums (

@@ -46,7 +46,11 @@ module sort_topk_side
       .o_load      (load)
   );
 
-  assign o_list = started_r ? list : '0;
+  always_comb begin
+    o_list = list;
+    if (!started_r) o_list = '0;
+  end
+
   assign o_load = started_r && load;
 
 endmodule

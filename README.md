@@ -92,7 +92,8 @@ implementation notes (section "Flow").
 
 The CI figures are from `make ci` (`.ci/run` on a clean clone) on revision
 bf261a0, where all 96 top-level tests pass. Later revisions changed only the
-mutant subset that CI runs and the documents. That run took CIMIN minutes
+mutant flow (the subset that CI runs, `dv/mutants/run.sh`, the proofs and
+the table) and the documents. That run took CIMIN minutes
 beside two layouts, with the mutant stage on one row per RTL file (37 rows).
 
 | target | measured by | result | revision |
@@ -106,7 +107,7 @@ beside two layouts, with the mutant stage on one row per RTL file (37 rows).
 | line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,815), 100.0 % of branches (534), 32 of 32 cover points hit | bf261a0 |
 | the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") | 5024039 |
 | sorter and readout properties | `make formal` | all seven proofs pass, five of them unbounded (verification notes, section "Formal proofs") | bf261a0 |
-| mutants | `make mutants-all` and `make mutants` | 83 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank, where no other line matches an operator: 70 killed, 4 proved equivalent, 2 waived (`dv/mutants/waived.tsv`), 7 listed as known issues. Rows m01 to m77 ran in full on revision 8c70f54, whose RTL predates the table move, and the rows of the files the move changed, m78 to m86, the equivalence proofs and the rows whose test changed ran again on this RTL (verification notes, section "Mutants") | 8c70f54, bf261a0 |
+| mutants | `make mutants-all` and `make mutants` | 82 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank, where no other line matches an operator, and zvj_sort_net, whose second row (m63) does not elaborate and left the table: 70 killed, 9 proved equivalent, 2 waived (`dv/mutants/waived.tsv`), 1 listed as a known issue. Rows m01 to m77 ran in full on revision 8c70f54, whose RTL predates the table move, and the rows of the files the move changed, m78 to m86, the equivalence proofs and the rows whose test changed ran again on this RTL. The later proofs of m51, m54, m60, m64 and m68 and the run of m71 are on the same RTL (verification notes, section "Mutants") | 8c70f54, bf261a0 |
 | 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +609 ps, 1,255,107 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d72ea7f |
 | gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 6d00462) | every event and record of `gatesim_stimulus_small` matched the model | af63cd0 |
 | known outputs after reset from X | `make gatesim-reset` (same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | af63cd0 |
@@ -172,9 +173,9 @@ every run is that of this revision.
   kind. The `tables_mixed` tests isolate about half, but their clusters reach
   few ET bins. None of ET 256 or more lies beside a table entry, and at
   64 x 72 only 54 e/gamma and 77 tau table entries of 128 see both outcomes.
-- Seven mutants survive their tests and are listed with their reasons in
-  `dv/tests/known_issues.txt`. m51, m54, m60 and m68 look equivalent, but
-  the proof cannot use the invariant that makes them so. m63 mutates a slice
-  that Verilator drops and slang refuses. m64 needs two filled sort entries
-  with equal keys, which no legal input makes. m71 (the MET store rewritten
-  with the held CORDIC output) is a real gap: no test shows it wrong.
+- The mutant m71 (the MET store written on every cycle but a MET capture)
+  survives its test and is listed in `dv/tests/known_issues.txt`. It looks
+  equivalent in the product, because the idle CORDIC slots after a MET
+  capture carry the same MET and tag, but no proof shows it. The m64 proof
+  holds at the two sizes of the sorter's formal harness only, and the m54
+  proof at the readout size of its formal proofs.
