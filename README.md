@@ -112,7 +112,7 @@ has not been run.
 | line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,815), 100.0 % of branches (534), 32 of 32 cover points hit | bf261a0 |
 | the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") | 5024039 |
 | sorter and readout properties | `make formal` | all seven proofs pass, five of them unbounded (verification notes, section "Formal proofs") | bf261a0 |
-| mutants | `make mutants-all` and `make mutants` | 83 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank, where no other line matches an operator: 70 killed, 4 proved equivalent, 2 waived (`dv/mutants/waived.tsv`), 7 listed as known issues. Rows m01 to m77 ran in full on revision 8c70f54, whose RTL predates the table move, and the rows of the files the move changed, m78 to m86, the equivalence proofs and the rows whose test changed ran again on this RTL (verification notes, section "Mutants") | 8c70f54, bf261a0 |
+| mutants | `make mutants-all` and `make mutants` | 82 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank, where no other line matches an operator, and zvj_sort_net, whose second row (m63) does not elaborate and left the table: 70 killed, 9 proved equivalent, 2 waived (`dv/mutants/waived.tsv`), 1 listed as a known issue. Rows m01 to m77 ran in full on revision 8c70f54, whose RTL predates the table move, and the rows of the files the move changed, m78 to m86, the equivalence proofs and the rows whose test changed ran again on this RTL. The later proofs of m51, m54, m60, m64 and m68 and the run of m71 are on the same RTL (verification notes, section "Mutants") | 8c70f54, bf261a0 |
 | 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +609 ps, 1,255,107 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d72ea7f |
 | gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 5c236cc, tables in zvj_calib and zvj_eg_tau) | every event and record of `gatesim_stimulus_small`, `gatesim_links_small`, `gatesim_bx_split_small` and `gatesim_isolation_small` matched the model, with L1As and o_busy, saturated towers, lane faults of every kind, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | 33663d3 |
 | known outputs after reset from X | `make gatesim-reset` (same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | 33663d3 |
@@ -189,9 +189,13 @@ hold margin of 20 ps or less, before it went to 25 ps.
   saturated tower and the reset gains, and their limits stay below 0x100.
   The tables of the `tables_files` tests isolate 1 of 480 clusters of each
   kind, and the `tables_mixed` tests isolate about half, in few ET bins.
-- Seven mutants survive their tests and are listed with their reasons in
-  `dv/tests/known_issues.txt`. m51, m54, m60 and m68 look equivalent, but
-  the proof cannot use the invariant that makes them so. m63 mutates a slice
-  that Verilator drops and slang refuses. m64 needs two filled sort entries
-  with equal keys, which no legal input makes. m71 (the MET store rewritten
-  with the held CORDIC output) is a real gap: no test shows it wrong.
+- The mutant m71 (the MET store written on every cycle but a MET capture)
+  survives its test and is listed in `dv/tests/known_issues.txt`. It looks
+  equivalent in the product, because the idle CORDIC slots after a MET
+  capture carry the same MET and tag, but no proof shows it. The m64 proof
+  holds at the two sizes of the sorter's formal harness only, and the m54
+  proof at the readout size of its formal proofs.
+- Six killed mutants (m35, m36, m47, m61, m67 and m74) read outside an array
+  and do not elaborate in slang, as m63 did before it left the table.
+  Verilator builds them, and their kills rest on its value for the
+  out-of-range read. They are still counted as killed.
