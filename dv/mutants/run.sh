@@ -127,7 +127,15 @@ run_one() {
     return
   fi
   local binary=${command%% *}
-  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 > "$dir/build.log" 2>&1; then
+
+  # Verilator builds some illegal selects by dropping them, so the mutant
+  # must first elaborate in slang at both grids.
+  if ! (cd "$dir" && slang --quiet -f rtl/zvj.f --top zvj_top \
+      && slang --quiet -DZVJ_N_ETA=16 -DZVJ_N_PHI=24 -f rtl/zvj.f --top zvj_top) > "$dir/build.log" 2>&1; then
+    echo "$id NOBUILD $file:$line, slang, see $dir/build.log"
+    return
+  fi
+  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 >> "$dir/build.log" 2>&1; then
     echo "$id NOBUILD $file:$line, see $dir/build.log"
     return
   fi
