@@ -907,14 +907,19 @@ not fail. A new draw from that file gives ``side_r[DEPTH]``, which is past
 the end of its array and does not elaborate either, so no row replaced m63
 and zvj_sort_net keeps one row.
 
-Six more rows do not elaborate in slang at either grid, because the mutant
-reads an element outside its array: m35, m36, m47, m61, m67 and m74. We
-found them by elaborating every row of the table in slang after the runs
-above. Verilator builds each of them with a warning, and each is killed by
-its test, but the kill rests on the value that Verilator gives the
-out-of-range read. They stay in the table and in the tally for now, and
-``run.sh`` does not elaborate rows in slang, because m36 is the subset's
-row of zvj_cordic and would fail ``make mutants``.
+Six more rows, m35, m36, m47, m61, m67 and m74, first read an element
+outside its array (a pipeline tap at ``[LAT]`` for ``[LAT-1]``, and in m61 a
+generate branch whose other side then indexes ``[AHEAD-1]`` at zero). They
+did not elaborate in slang, and Verilator built them with a warning, so
+their kills rested on its value for the out-of-range read. They were drawn
+again inside their arrays: the taps at ``[LAT-2]``, and m61 as
+``AHEAD <= 1``. The first redraw of m74, the event tag of
+zvj_sums_vector one stage early, survived ``met_accuracy_small``. It looks
+equivalent for the reason m71 does, because the column stream keeps the
+event's tag on the beats after its last column, so m74 taps the valid one
+stage early on the line above instead. ``run.sh`` now elaborates every
+mutant in slang at both grids before it builds it, and a row that fails
+there is reported as NOBUILD, which fails the run.
 
 ``make mutants`` (CI) runs the rows of ``dv/mutants/subset.txt``, the
 lowest-numbered row of every unit (the RTL files that share the word after

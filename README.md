@@ -195,7 +195,3 @@ hold margin of 20 ps or less, before it went to 25 ps.
   capture carry the same MET and tag, but no proof shows it. The m64 proof
   holds at the two sizes of the sorter's formal harness only, and the m54
   proof at the readout size of its formal proofs.
-- Six killed mutants (m35, m36, m47, m61, m67 and m74) read outside an array
-  and do not elaborate in slang, as m63 did before it left the table.
-  Verilator builds them, and their kills rest on its value for the
-  out-of-range read. They are still counted as killed.
