@@ -280,8 +280,8 @@ Constraints
   exception before clock tree synthesis, so the reset is timed from then on.
 * Both corners, WC and BC, are timed at 2,272 ps.
 * Runs with many ports for their cells take a low utilisation, so that the
-  die edge holds every pin. ``eg_tau_iso`` enters both isolation tables as
-  4,096 ports.
+  die edge holds every pin. ``eg_tau_iso`` has 3,288 port bits, 618 of
+  them for its two cut isolation tables, and ``calib`` 1,761.
 * ``sort_jet_rank`` has no flops, so its paths run from input to output
   against a virtual clock.
 
@@ -310,6 +310,8 @@ after routing, fillers excluded.
    ``sort_clu_net``, "23,859", "3,608", 47 %, "23,105 of 23,105", 0, "+1,003.5 / 0", +43.0 / 0, "+1,428.0 / 0", +16.0 / 0, pass, 69048af
    ``mht_vector``, "27,728", "3,580", 46 %, "26,866 of 26,866", 0, +286.9 / 0, +54.0 / 0, "+1,028.3 / 0", +21.5 / 0, pass, 269dfb1
    ``regs``, "8,084", "1,148", 47 %, "7,718 of 7,718", 0, +691.5 / 0, +90.4 / 0, "+1,217.8 / 0", +38.4 / 0, pass, d50b7cf
+   ``calib``, "44,148", "5,708", 46 %, "42,959 of 42,959", 0, +634.0 / 0, +45.7 / 0, "+1,284.3 / 0", +15.3 / 0, pass, 5c236cc
+   ``eg_tau_iso``, "20,113", "2,702", 33 %, "21,351 of 21,351", 0, "+1,154.5 / 0", +38.7 / 0, "+1,240.7 / 0", +12.0 / 0, pass, 5c236cc
    ``readout``, "36,815 and 4 macros", "15,220", 31 %, "33,729 of 33,729", 0, +912.6 / 0, +59.6 / 0, "+1,296.3 / 0", -6.7 / -13.0, FAIL, 6306c94
    ``jet_glue``, 664, 95, 24 %, "554 of 554", 0, "+1,421.4 / 0", +80.9 / 0, "+1,607.6 / 0", +36.0 / 0, pass, 1a1642a
    ``eg_tau_glue``, 792, 112, 24 %, "708 of 708", 0, "+1,468.5 / 0", +78.7 / 0, "+1,631.8 / 0", +34.0 / 0, pass, 1a1642a
@@ -318,8 +320,10 @@ after routing, fillers excluded.
 ``frame_tx`` ran without a hold margin, and ``cordic`` and ``jet_strip``
 with a hold uncertainty of 40 ps and a 20 ps margin. Both are stricter than
 the SDC now in use, and the RTL of those units has not changed since. The
-RTL of every run above but the glue runs is that of revision 3e820fb. The
-glue runs were laid out on revision 1a1642a with ``syn/pnr.sh``, the script
+RTL of every run above but the glue runs, ``calib`` and ``eg_tau_iso`` is
+that of revision 3e820fb. ``calib`` and ``eg_tau_iso`` were laid out on
+revision 5c236cc, after the tables moved beside their readers, and their RTL
+has not changed since. The glue runs were laid out on revision 1a1642a with ``syn/pnr.sh``, the script
 of ``make pnr RUN=name``, and their figures are those of
 ``make pnr-report RUN="jet_glue eg_tau_glue sums_glue"``. The other runs
 above, the glue runs included, were made with a hold margin of 10 ps. The
@@ -328,8 +332,7 @@ margin is now 25 ps (section "Constraints"), and of these runs only
 
 ``readout`` misses hold at BC by 6.7 ps (section "Run log"). The runs
 ``jet_window``, ``eg_tau_window``, ``sort_jet`` and ``sort_clu`` have not
-been made, and ``calib``, ``eg_tau_iso`` and ``iso_table`` not to the end, so
-``make pnr-report`` fails.
+been made, and ``iso_table`` not to the end, so ``make pnr-report`` fails.
 
 Run log
 -------
@@ -349,6 +352,9 @@ Run times and peak memory of the passing runs:
   minutes and 8.7 GB on five cores.
 * ``regs`` took 43 minutes and 3.2 GB on two cores, and ``readout`` 2 hours
   25 minutes and 15.0 GB on four cores, most of it in detailed routing.
+* ``calib`` took 2 hours 41 minutes and 12.1 GB on four cores, and
+  ``eg_tau_iso`` 2 hours 56 minutes and 7.2 GB on two, side by side and
+  beside other builds. Detailed routing took about half of each.
 * ``jet_glue``, ``eg_tau_glue`` and ``sums_glue`` took 7, 8 and 7 minutes
   and 1.2 GB each on two cores beside two layouts.
 

@@ -121,12 +121,13 @@ has not been run.
 
 The units are laid out at 16 x 24, by submodule where a unit is large
 (implementation notes, sections "Units and cuts" and "Layout results"). Of
-the 26 runs of `syn/pnr_runs.txt`, 18 pass and `readout` fails (`make pnr`,
+the 26 runs of `syn/pnr_runs.txt`, 20 pass and `readout` fails (`make pnr`,
 figures from `make pnr-report`). A pass routes every net with no DRC
 violation and no negative slack at the WC or BC corner. Slacks are in ps,
 and cells are standard cells after routing, fillers excluded. The RTL of
-every run is that of this revision. The runs of the table were made with a
-hold margin of 20 ps or less, before it went to 25 ps.
+every run is that of this revision, but for the PSLVERR gate of zvj_regs,
+which `regs` predates. The runs of the table were made with a hold margin
+of 20 ps or less, before it went to 25 ps.
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
@@ -145,6 +146,8 @@ hold margin of 20 ps or less, before it went to 25 ps.
 | `sort_clu_net` | 23,859 | 47 % | +1,003.5 | +16.0 | 69048af |
 | `mht_vector` | 27,728 | 46 % | +286.9 | +21.5 | 269dfb1 |
 | `regs` | 8,084 | 47 % | +691.5 | +38.4 | d50b7cf |
+| `calib` | 44,148 | 46 % | +634.0 | +15.3 | 5c236cc |
+| `eg_tau_iso` | 20,113 | 33 % | +1,154.5 | +12.0 | 5c236cc |
 | `readout` (fails) | 36,815 and 4 macros | 31 % | +912.6 | -6.7 | 6306c94 |
 | `jet_glue` | 664 | 24 % | +1,421.4 | +36.0 | 1a1642a |
 | `eg_tau_glue` | 792 | 24 % | +1,468.5 | +34.0 | 1a1642a |
@@ -152,11 +155,14 @@ hold margin of 20 ps or less, before it went to 25 ps.
 
 ## Known issues
 
-- The layout is not complete. `jet_window`, `eg_tau_window`, `sort_jet` and
-  `sort_clu` have not been made (about 154,000 cells before layout), and
-  `calib`, `eg_tau_iso` and `iso_table`, laid out again after the tables
-  moved beside their readers, had not finished when this revision was
-  made, so `make pnr-report` fails.
+- The layout is not complete, so `make pnr-report` fails. `jet_window`,
+  `eg_tau_window`, `sort_jet` and `sort_clu` have not been made. At 43,462,
+  38,171, 39,517 and 32,590 cells after synthesis, each needs more memory
+  to route than `readout`, which took 15 GB. The two windows hold no
+  submodule, so splitting them needs an RTL change, and `sort_jet` needs its
+  running lists in modules of their own (implementation notes, section
+  "Units and cuts"). `iso_table` had not finished when this revision was
+  made.
 - `readout` misses hold at BC by 6.7 ps (TNS -13.0 ps) in its first
   attempt, at the write-data pins of the object ring macros, whose clock
   pins sit at the end of a long clock tree branch. Setup, routing and DRC
@@ -169,7 +175,11 @@ hold margin of 20 ps or less, before it went to 25 ps.
   ports, which no run lays out, as with the wiring between units. Paths
   through a cut instance are timed only in pieces against the port budget.
 - The whole-chip synthesis (`make synth`) is of the RTL from before the
-  tables moved into zvj_calib and zvj_eg_tau, and has not been repeated.
+  tables moved into zvj_calib and zvj_eg_tau. A run on revision 5c236cc was
+  stopped unfinished after 1 hour 45 minutes, to leave memory for two
+  layouts in detailed routing.
+- The gate-level netlist is of revision 5c236cc. Since then the RTL has
+  changed only in zvj_regs, where `o_pslverr` is now gated with `o_pready`.
 - The gate-level compare runs four stimuli at 16 x 24. Resets in flight,
   table writes under traffic, counter saturation and the register race
   scenarios have run only on the RTL.
