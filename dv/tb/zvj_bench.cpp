@@ -43,7 +43,6 @@ constexpr int kApbWriteWait = 0;
 constexpr int kDrainCycles = kLatencyLimit + 16;
 constexpr uint64_t kRingSlots = 128;
 constexpr uint64_t kRingRefused = 8;
-constexpr uint64_t kRingAge = 8448;
 constexpr uint64_t kMatchCycles = 2;
 constexpr uint64_t kRecordStart = 24;  // cycles from match or previous record to the first word
 constexpr size_t kRecentL1as = 16;

@@ -544,6 +544,21 @@ class Scenario {
       bench_.l1a(bench_.clock().start(crossing + latency) + 1, bx_id(crossing));
   }
 
+  // L1As at least one crossing apart, the earlier of two kept. Returns how
+  // many were sent and the cycle of the last.
+  std::pair<size_t, uint64_t> send_spaced_l1as(std::vector<std::pair<uint64_t, uint32_t>> asks) {
+    std::sort(asks.begin(), asks.end());
+    uint64_t last = 0;
+    size_t kept = 0;
+    for (const auto& ask : asks) {
+      if (kept && ask.first < last + kCrossingCycles) continue;
+      bench_.l1a(ask.first, ask.second);
+      last = ask.first;
+      ++kept;
+    }
+    return {kept, last};
+  }
+
   // Frames, then a pause longer than the ring age. L1As for the frames before
   // the pause fall 12 or 40 cycles before or after the age limit.
   void expiry() {
@@ -554,20 +569,13 @@ class Scenario {
       sent.push_back({start + kTrailerSlot + kSpecLatency, bx_});
     }
 
-    const uint64_t age = 8448;
     std::vector<std::pair<uint64_t, uint32_t>> asks;
     const int64_t offsets[] = {-40, 12, -12, 40};
     for (size_t event = sent.size() - 20; event < sent.size(); ++event) {
-      const uint64_t cycle = sent[event].first + age + static_cast<uint64_t>(offsets[event % 4]);
+      const uint64_t cycle = sent[event].first + kRingAge + static_cast<uint64_t>(offsets[event % 4]);
       asks.push_back({cycle, sent[event].second});
     }
-    std::sort(asks.begin(), asks.end());
-    uint64_t last = 0;
-    for (const auto& ask : asks) {
-      if (last && ask.first < last + kCrossingCycles) continue;
-      bench_.l1a(ask.first, ask.second);
-      last = ask.first;
-    }
+    const uint64_t last = send_spaced_l1as(asks).second;
 
     // Frames again, and L1As for the old BX IDs once more
     cursor_ = last + 100;
@@ -581,22 +589,14 @@ class Scenario {
   // after it. L1As closer than a crossing to the one before are dropped.
   void expiry_edges() {
     const int count = std::max(options_.events, 24);
-    const uint64_t age = 8448;
     std::vector<std::pair<uint64_t, uint32_t>> asks;
     for (int event = 0; event < count; ++event) {
       const uint64_t start = send_on_crossing(random_event(), cursor_);
       const uint64_t last_beat = start + kTrailerSlot + kSpecLatency;
       asks.push_back({last_beat + (event % 2), bx_});
-      if (event + 20 >= count) asks.push_back({last_beat + age + ((event / 2) % 2), bx_});
+      if (event + 20 >= count) asks.push_back({last_beat + kRingAge + ((event / 2) % 2), bx_});
     }
-    std::sort(asks.begin(), asks.end());
-    uint64_t last = 0;
-    for (const auto& ask : asks) {
-      if (last && ask.first < last + kCrossingCycles) continue;
-      bench_.l1a(ask.first, ask.second);
-      last = ask.first;
-    }
-    cursor_ = last + 100;
+    cursor_ = send_spaced_l1as(asks).second + 100;
   }
 
   // Reset while a record is on the DAQ port. In the first cycle after it an
@@ -841,7 +841,6 @@ class Scenario {
   // frames since then sent back to back. The upstream asks only for frames a
   // trigger latency back, older than the recent ones.
   std::optional<std::pair<CountFamily, uint32_t>> race_l1a(std::vector<RaceSent>& sent, uint64_t cycle) {
-    static constexpr uint64_t kRingAge = 8448;
     static constexpr size_t kTooOldBack = 122;
     static constexpr uint32_t kRecentFrames = 64;
     static constexpr uint32_t kDuplicateBack = 100;
@@ -1077,16 +1076,7 @@ class Scenario {
       if (uniform(rng_, 3) == 0) asks.push_back({last_beat + 40 + uniform(rng_, 40), bx});
     }
 
-    // L1As at least one crossing apart, the earlier of two kept
-    std::sort(asks.begin(), asks.end());
-    uint64_t last = 0;
-    size_t kept = 0;
-    for (const auto& ask : asks) {
-      if (kept && ask.first < last + kCrossingCycles) continue;
-      bench_.l1a(ask.first, ask.second);
-      last = ask.first;
-      ++kept;
-    }
+    const size_t kept = send_spaced_l1as(asks).first;
     std::cout << "zvj_sim: " << kept << " of " << asks.size() << " planned L1As sent, the rest within a crossing of "
               << "an earlier one\n";
   }

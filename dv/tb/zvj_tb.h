@@ -37,6 +37,7 @@ constexpr uint32_t kDerandomizerEntries = 12;
 // CROSSINGS
 constexpr uint64_t kCrossingCycles = 11;
 constexpr uint64_t kOrbitCrossings = 3564;
+constexpr uint64_t kRingAge = 8448;  // cycles from a frame to its slot expiry
 
 // Crossings per frame of this node, six at 64 x 72 where a frame fills them
 constexpr uint64_t kFrameCrossings = (kSlots + kCrossingCycles - 1) / kCrossingCycles;

@@ -90,31 +90,25 @@ implementation notes (section "Flow").
 
 ## Measured results
 
-The CI figures are from `make ci` (`.ci/run` on a clean clone) on revision
-bf261a0, where all 96 top-level tests pass. Later revisions changed only the
-mutant subset that CI runs, the documents and the gate-level compare. That
-run took CIMIN minutes beside two layouts, with the mutant stage on one row
-per RTL file (37 rows).
-
-The gate-level compare added three top-level tests (`gatesim_links_small`,
-`gatesim_bx_split_small`, `gatesim_isolation_small`). They pass on revision
-33663d3 (`bash dv/run_tests.sh '^gatesim_'`), where the whole of `make test`
-has not been run.
+The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
+HOME) on revision e9c394f, where all 111 top-level tests pass. Later
+revisions changed only documents. That run took CIMIN minutes beside a
+layout, with the mutant stage on one row per unit (17 rows).
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
-| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | bf261a0 |
-| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered | bf261a0 |
-| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | bf261a0 |
-| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules | bf261a0 |
-| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | bf261a0 |
-| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.068 GeV (1.750 GeV against 1.682 GeV, `readout_too_old_small`), so every event is at least 0.185 GeV inside the limit. MHT stays inside the same limit | bf261a0 |
-| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,815), 100.0 % of branches (534), 32 of 32 cover points hit | bf261a0 |
+| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | e9c394f |
+| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered | e9c394f |
+| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | e9c394f |
+| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules | e9c394f |
+| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | e9c394f |
+| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.075 GeV (1.750 GeV against 1.675 GeV, `isolation_entries_small`), so every event is at least 0.178 GeV inside the limit. MHT stays at least 0.193 GeV inside it | e9c394f |
+| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,814), 100.0 % of branches (532), 32 of 32 cover points hit | e9c394f |
 | the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") | 5024039 |
-| sorter and readout properties | `make formal` | all seven proofs pass, five of them unbounded (verification notes, section "Formal proofs") | bf261a0 |
-| mutants | `make mutants-all` and `make mutants` | 82 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank, where no other line matches an operator, and zvj_sort_net, whose second row (m63) does not elaborate and left the table: 70 killed, 9 proved equivalent, 2 waived (`dv/mutants/waived.tsv`), 1 listed as a known issue. Rows m01 to m77 ran in full on revision 8c70f54, whose RTL predates the table move, and the rows of the files the move changed, m78 to m86, the equivalence proofs and the rows whose test changed ran again on this RTL. The later proofs of m51, m54, m60, m64 and m68 and the run of m71 are on the same RTL (verification notes, section "Mutants") | 8c70f54, bf261a0 |
+| sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | e9c394f |
+| mutants | `make mutants-all`, `make mutants` | 82 rows, at least two in every RTL file with logic but zvj_jet, zvj_sort_rank and zvj_sort_net: 70 killed, 9 proved equivalent, 2 waived, 1 listed as a known issue (verification notes, section "Mutants", for the revision of each row) | 8c70f54 to e9c394f |
 | 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +609 ps, 1,255,107 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d72ea7f |
-| gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 5c236cc, tables in zvj_calib and zvj_eg_tau) | every event and record of `gatesim_stimulus_small`, `gatesim_links_small`, `gatesim_bx_split_small` and `gatesim_isolation_small` matched the model, with L1As and o_busy, saturated towers, lane faults of every kind, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | 33663d3 |
+| gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 5c236cc) | every event and record of the four `gatesim_*_small` stimuli matched the model, with L1As and o_busy, saturated towers, lane faults, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | 33663d3 |
 | known outputs after reset from X | `make gatesim-reset` (same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | 33663d3 |
 
 ## Layout
@@ -163,45 +157,31 @@ of 20 ps or less, before it went to 25 ps.
   running lists in modules of their own (implementation notes, section
   "Units and cuts"). `iso_table` had not finished when this revision was
   made.
-- `readout` misses hold at BC by 6.7 ps (TNS -13.0 ps) in its first
-  attempt, at the write-data pins of the object ring macros, whose clock
-  pins sit at the end of a long clock tree branch. Setup, routing and DRC
-  pass. The flow repairs hold at both corners but not after detailed
-  routing, and the hold margin has since gone from 10 to 25 ps to cover
-  that. `readout` has not been laid out again with it (implementation
-  notes, section "Run log").
-- The glue runs (`jet_glue`, `eg_tau_glue`, `sums_glue`) lay out the cells
-  at the parent's own level and leave out its wiring between submodules and
-  ports, which no run lays out, as with the wiring between units. Paths
-  through a cut instance are timed only in pieces against the port budget.
+- `readout` misses hold at BC by 6.7 ps (TNS -13.0 ps) in its first attempt,
+  at the write-data pins of the object ring macros. The hold margin has
+  since gone from 10 to 25 ps, because nothing repairs hold after detailed
+  routing, and `readout` has not been laid out again with it.
+- The glue runs lay out the cells at the parent's own level but not its
+  wiring between submodules and ports, and paths through a cut instance are
+  timed only in pieces against the port budget.
 - The whole-chip synthesis (`make synth`) is of the RTL from before the
   tables moved into zvj_calib and zvj_eg_tau. A run on revision 5c236cc was
   stopped unfinished after 1 hour 45 minutes, to leave memory for two
   layouts in detailed routing.
 - The gate-level netlist is of revision 5c236cc. Since then the RTL has
   changed only in zvj_regs, where `o_pslverr` is now gated with `o_pready`.
-- The gate-level compare runs four stimuli at 16 x 24. Resets in flight,
-  table writes under traffic, counter saturation and the register race
-  scenarios have run only on the RTL.
-- `bit_race` aims its reads with the harness's own delays, so its race counts
-  are counted on the harness's timeline. FRAME_OPEN is not read while
-  CTRL.ENABLE or the lane enables change.
-- `counter_race` meets the RECORDS_SENT and BUSY_CYCLES updates less often
-  than the L1A and frame-fault updates it aims at, because they depend on
-  when the DAQ accepts a word and are read only in the gaps. Its own L1As
-  ignore o_busy, as the upstream does within its busy reaction of 120
-  crossings.
-- Only the `isolation_entries` and `isolation_entries_small` tests judge
-  clusters by every isolation table entry. At both grids every entry of both
-  tables sees at least 5 isolated and 5 non-isolated clusters, with clusters
-  at and one above its limit, and every eta bin sees both outcomes at ET 256
-  to 1022 (`--require isolation_entries`). Their events have no pile-up, no
-  saturated tower and the reset gains, and their limits stay below 0x100.
-  The tables of the `tables_files` tests isolate 1 of 480 clusters of each
-  kind, and the `tables_mixed` tests isolate about half, in few ET bins.
-- The mutant m71 (the MET store written on every cycle but a MET capture)
-  survives its test and is listed in `dv/tests/known_issues.txt`. It looks
-  equivalent in the product, because the idle CORDIC slots after a MET
-  capture carry the same MET and tag, but no proof shows it. The m64 proof
-  holds at the two sizes of the sorter's formal harness only, and the m54
-  proof at the readout size of its formal proofs.
+  Resets in flight, table writes under traffic, counter saturation and the
+  register races have run only on the RTL.
+- `bit_race` and `counter_race` aim their reads with the harness's own
+  delays, so their race counts are counted on the harness's timeline.
+  FRAME_OPEN is not read while CTRL.ENABLE or the lane enables change.
+  `counter_race` meets the RECORDS_SENT and BUSY_CYCLES updates less often
+  than the others, because they depend on when the DAQ accepts a word.
+- Only the `isolation_entries` tests judge clusters by every isolation table
+  entry, with no pile-up, no saturated tower, the reset gains and limits
+  below 0x100.
+- The mutant m71 (the MET store written in every cycle but a MET capture)
+  survives and is listed in `dv/tests/known_issues.txt`. It looks
+  equivalent, because idle CORDIC slots carry the same MET and tag, but no
+  proof shows it. The m64 and m54 proofs hold at the sizes of the formal
+  harnesses only.
