@@ -95,7 +95,7 @@ HOME) on revision e9c394f, where all 111 top-level tests pass. It took 37
 minutes beside a layout, with the mutant stage on one row per unit (17
 rows). Later revisions changed documents and merged three copies of the
 harness loop that spaces L1As into one routine. The three tests that use
-it gave the same logs as in that run at 16 x 24.
+it gave the same logs as in that run at both grids.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
