@@ -138,7 +138,7 @@ and the unit testbenches in ``dv/unit/``.
        after a reset in mid-traffic), ``tables_reload``, ``tables_files``,
        ``tables_mixed``, ``luts``, ``user_iso_lut``, ``tables_live``, table
        port assertions, ``isolation_entries``, layout runs ``regs``,
-       ``calib`` and ``eg_tau_iso`` (``iso_table`` not yet finished)
+       ``calib``, ``eg_tau_iso`` and ``iso_table``
    * - With ENABLE clear and the last trailer at T, FRAME_OPEN reads 0 by
        T+5 and a table write can complete by T+9, while zvj_eg_tau still
        judges the last centres of that event around T+18, so a write made

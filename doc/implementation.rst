@@ -312,6 +312,7 @@ after routing, fillers excluded.
    ``regs``, "8,084", "1,148", 47 %, "7,718 of 7,718", 0, +691.5 / 0, +90.4 / 0, "+1,217.8 / 0", +38.4 / 0, pass, d50b7cf
    ``calib``, "44,148", "5,708", 46 %, "42,959 of 42,959", 0, +634.0 / 0, +45.7 / 0, "+1,284.3 / 0", +15.3 / 0, pass, 5c236cc
    ``eg_tau_iso``, "20,113", "2,702", 33 %, "21,351 of 21,351", 0, "+1,154.5 / 0", +38.7 / 0, "+1,240.7 / 0", +12.0 / 0, pass, 5c236cc
+   ``iso_table``, "18,527", "2,356", 46 %, "17,654 of 17,654", 0, +454.8 / 0, +99.1 / 0, "+1,124.6 / 0", +41.9 / 0, pass, e9c394f
    ``readout``, "36,815 and 4 macros", "15,220", 31 %, "33,729 of 33,729", 0, +912.6 / 0, +59.6 / 0, "+1,296.3 / 0", -6.7 / -13.0, FAIL, 6306c94
    ``jet_glue``, 664, 95, 24 %, "554 of 554", 0, "+1,421.4 / 0", +80.9 / 0, "+1,607.6 / 0", +36.0 / 0, pass, 1a1642a
    ``eg_tau_glue``, 792, 112, 24 %, "708 of 708", 0, "+1,468.5 / 0", +78.7 / 0, "+1,631.8 / 0", +34.0 / 0, pass, 1a1642a
@@ -320,19 +321,20 @@ after routing, fillers excluded.
 ``frame_tx`` ran without a hold margin, and ``cordic`` and ``jet_strip``
 with a hold uncertainty of 40 ps and a 20 ps margin. Both are stricter than
 the SDC now in use, and the RTL of those units has not changed since. The
-RTL of every run above but the glue runs, ``calib`` and ``eg_tau_iso`` is
-that of revision 3e820fb. ``calib`` and ``eg_tau_iso`` were laid out on
-revision 5c236cc, after the tables moved beside their readers, and their RTL
-has not changed since. The glue runs were laid out on revision 1a1642a with ``syn/pnr.sh``, the script
-of ``make pnr RUN=name``, and their figures are those of
-``make pnr-report RUN="jet_glue eg_tau_glue sums_glue"``. The other runs
-above, the glue runs included, were made with a hold margin of 10 ps. The
-margin is now 25 ps (section "Constraints"), and of these runs only
-``jet_cand`` has been laid out again with it (section "Run log").
+RTL of every run above but the glue runs, ``calib``, ``eg_tau_iso`` and
+``iso_table`` is that of revision 3e820fb. ``calib`` and ``eg_tau_iso`` were
+laid out on revision 5c236cc and ``iso_table`` on e9c394f, after the tables
+moved beside their readers, and their RTL has not changed since. The glue
+runs were laid out on revision 1a1642a. Every run since the glue runs was
+made with ``syn/pnr.sh``, the script of ``make pnr RUN=name``, and its
+figures are those of ``make pnr-report RUN=name``. ``iso_table`` was made
+with the hold margin of 25 ps (section "Constraints") and the other runs
+above with 10 ps. Of those, only ``jet_cand`` has been laid out again with
+25 ps (section "Run log").
 
 ``readout`` misses hold at BC by 6.7 ps (section "Run log"). The runs
 ``jet_window``, ``eg_tau_window``, ``sort_jet`` and ``sort_clu`` have not
-been made, and ``iso_table`` not to the end, so ``make pnr-report`` fails.
+been made, so ``make pnr-report`` fails.
 
 Run log
 -------
@@ -355,6 +357,8 @@ Run times and peak memory of the passing runs:
 * ``calib`` took 2 hours 41 minutes and 12.1 GB on four cores, and
   ``eg_tau_iso`` 2 hours 56 minutes and 7.2 GB on two, side by side and
   beside other builds. Detailed routing took about half of each.
+* ``iso_table`` took 58 minutes and 6.0 GB on three cores, on revision
+  e9c394f with the 25 ps hold margin. It has 311 port bits.
 * ``jet_glue``, ``eg_tau_glue`` and ``sums_glue`` took 7, 8 and 7 minutes
   and 1.2 GB each on two cores beside two layouts.
 

@@ -117,13 +117,13 @@ it gave the same logs as in that run at both grids.
 
 The units are laid out at 16 x 24, by submodule where a unit is large
 (implementation notes, sections "Units and cuts" and "Layout results"). Of
-the 26 runs of `syn/pnr_runs.txt`, 20 pass and `readout` fails (`make pnr`,
+the 26 runs of `syn/pnr_runs.txt`, 21 pass and `readout` fails (`make pnr`,
 figures from `make pnr-report`). A pass routes every net with no DRC
 violation and no negative slack at the WC or BC corner. Slacks are in ps,
 and cells are standard cells after routing, fillers excluded. The RTL of
 every run is that of this revision, but for the PSLVERR gate of zvj_regs,
-which `regs` predates. The runs of the table were made with a hold margin
-of 20 ps or less, before it went to 25 ps.
+which `regs` predates. The runs of the table but `iso_table` were made with a
+hold margin of 20 ps or less, before it went to 25 ps.
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
@@ -144,6 +144,7 @@ of 20 ps or less, before it went to 25 ps.
 | `regs` | 8,084 | 47 % | +691.5 | +38.4 | d50b7cf |
 | `calib` | 44,148 | 46 % | +634.0 | +15.3 | 5c236cc |
 | `eg_tau_iso` | 20,113 | 33 % | +1,154.5 | +12.0 | 5c236cc |
+| `iso_table` | 18,527 | 46 % | +454.8 | +41.9 | e9c394f |
 | `readout` (fails) | 36,815 and 4 macros | 31 % | +912.6 | -6.7 | 6306c94 |
 | `jet_glue` | 664 | 24 % | +1,421.4 | +36.0 | 1a1642a |
 | `eg_tau_glue` | 792 | 24 % | +1,468.5 | +34.0 | 1a1642a |
@@ -157,8 +158,7 @@ of 20 ps or less, before it went to 25 ps.
   to route than `readout`, which took 15 GB. The two windows hold no
   submodule, so splitting them needs an RTL change, and `sort_jet` needs its
   running lists in modules of their own (implementation notes, section
-  "Units and cuts"). `iso_table` had not finished when this revision was
-  made.
+  "Units and cuts").
 - `readout` misses hold at BC by 6.7 ps (TNS -13.0 ps) in its first attempt,
   at the write-data pins of the object ring macros. The hold margin has
   since gone from 10 to 25 ps, because nothing repairs hold after detailed
