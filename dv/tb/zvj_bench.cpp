@@ -1025,9 +1025,7 @@ void Bench::tally_isolation(const Expected& entry) {
   for (int kind = 0; kind < 2; ++kind) {
     IsolationCount& count = isolation_[kind];
     for (const zvj::Cluster& cluster : *lists[kind]) {
-      const zvj::Tables& tables = entry.event.in.tables(cluster.eta);
-      const auto& lut = kind ? tables.tau_iso_lut : tables.eg_iso_lut;
-      const uint32_t limit = lut[cluster.eta * 8 / kNEta][std::min<uint32_t>(cluster.et >> 4, 15)];
+      const uint32_t limit = cluster.limit;
       ++(cluster.iso ? count.isolated : count.not_isolated);
       count.at_limit += cluster.isolation == limit;
       count.above_limit += cluster.isolation == limit + 1;
