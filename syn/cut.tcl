@@ -43,12 +43,12 @@ if {$drop_wiring} {
   insbuf $top
   set feed [list "$top/i:*" %co1 "$top/t:\$_BUF_" %i]
   set fed [tee -q -s result.string select -list {*}$feed %co1 "$top/o:*" %i]
-  set driven [tee -q -s result.string select -list "$top/c:*" {*}$feed %d %co1 "$top/o:*" %i]
+  set driven [split [string trim [tee -q -s result.string select -list "$top/c:*" {*}$feed %d %co1 "$top/o:*" %i]] "\n"]
   set outputs 0
   foreach port [split [string trim $fed] "\n"] {
     set wire "$top/w:[file tail $port]"
     set readers [tee -q -s result.string select -list $wire %co1 "$top/c:*" %i]
-    if {$port in [split [string trim $driven] "\n"] || [string trim $readers] ne ""} {
+    if {$port in $driven || [string trim $readers] ne ""} {
       continue
     }
     delete $wire %ci1 "$top/t:\$_BUF_" %i
@@ -56,10 +56,10 @@ if {$drop_wiring} {
     incr outputs
   }
 
-  set read [tee -q -s result.string select -list "$top/c:*" %ci1 "$top/i:*" %i]
+  set read [split [string trim [tee -q -s result.string select -list "$top/c:*" %ci1 "$top/i:*" %i]] "\n"]
   set inputs 0
   foreach port [split [string trim [tee -q -s result.string select -list "$top/i:*"]] "\n"] {
-    if {$port ni [split [string trim $read] "\n"]} {
+    if {$port ni $read} {
       delete -port "$top/w:[file tail $port]"
       incr inputs
     }
