@@ -461,8 +461,8 @@ The rules where events meet in the ring and the derandomizer are:
   L1A, counting the record finished in that cycle as free. ``o_busy`` is registered and
   follows the free count one cycle later, so it rises three cycles after the
   L1A that takes the entry. Upstream must allow for this in its reaction
-  time. If upstream sends no L1A later than ``R`` cycles after it first sees
-  ``o_busy`` high, and ``BUSY_THRESHOLD`` is at least ``(R + 2) / 11``
+  time. If upstream sends no L1A from ``R`` cycles after the first cycle of
+  ``o_busy`` high on, and ``BUSY_THRESHOLD`` is at least ``(R + 2) / 11``
   rounded down, no L1A is refused for overflow. For ``R`` up to 19 a
   threshold of 1 is enough.
 * Records leave in L1A order. Inside a record ``o_daq_tvalid`` stays high
@@ -597,7 +597,7 @@ TOWER_MASK read zero and ignore writes.
    * - 0x030, 0x034, 0x038
      - LANE_ENABLE0..2
      - RW
-     - all ones
+     - 1 for every lane
      - lanes 31:0, 63:32, 71:64
    * - 0x040
      - L1A_RECEIVED
@@ -790,16 +790,19 @@ Counters and registers that meet
 Reset
 -----
 
-There is one clock domain and one reset. While ``i_rst_n`` is low: no frame
-opens, frames in flight are dropped, ``o_gt_valid`` and ``o_daq_tvalid`` are
-low, L1As are ignored and not counted, ``o_busy`` is low, APB transfers do
-not complete, and every register, counter, queue, ring slot and
-derandomizer entry returns to its reset state. In the first cycle after
+There is one clock domain and one reset. While ``i_rst_n`` is low no frame
+opens, frames in flight are dropped, L1As are ignored and not counted, APB
+transfers do not complete, and every register, counter, queue, ring slot and
+derandomizer entry returns to its reset state. ``o_gt_valid``,
+``o_gt_first``, ``o_gt_last``, ``o_daq_tvalid``, ``o_daq_tlast`` and
+``o_busy`` are registered, so they are low from the second cycle of reset
+on and still show the value of the cycle before in the first. In the first cycle after
 ``i_rst_n`` returns high a header at the lane inputs opens a frame normally,
 an APB write access phase completes, and a read access phase is the sample
 cycle of the read, which completes with the reset values two cycles later. A
 read whose wait states are cut by reset is sampled again in the first cycle
 after it. Event numbers restart at 0. ``o_pslverr`` is low from the first
 cycle after reset until a read or write completes with an error. Datapath
-flops are not reset. Every valid bit and event tag is, so no stale value
-reaches an output.
+flops are not reset, so ``o_gt_data`` and ``o_daq_tdata`` carry no meaning
+while their valid is low. Every valid bit and event tag is reset, so no
+stale value is sent as valid.
