@@ -52,8 +52,8 @@ seed, stops it after an hour and writes its log to ``build/tests/``.
 regular expression. The ``user_*`` tests are the command lines given for
 running the harness by hand.
 
-``dv/tests/known_issues.txt`` lists tests and field groups that are known to
-fail. Both are reported and do not fail the run.
+``dv/tests/known_issues.txt`` lists tests, field groups and mutant rows that
+are known to fail. They are reported and do not fail the run.
 
 .. list-table::
    :header-rows: 1
@@ -66,6 +66,9 @@ fail. Both are reported and do not fail the run.
    * - ``field GROUP``
      - misses in the field group (``header``, ``jet``, ``eg``, ``tau``,
        ``sums``, ``unused``) are counted and reported, not failed
+   * - ``mutant ID REASON``
+     - a mutant row that survives is reported as listed and does not fail
+       ``make mutants`` (section "Mutants")
 
 Scenarios
 ---------
@@ -258,7 +261,7 @@ the node's crossings.
        ``readout_duplicates_small``, ``readout_too_old``,
        ``readout_too_old_small``, ``readout_beyond_ring``,
        ``readout_beyond_ring_small``, ``l1a_latency_500``,
-       ``gatesim_stimulus_small``
+       ``gatesim_stimulus_small``, ``derandomizer_freed_small``
    * - ``expiry``
      - Frames, then a pause longer than the ring age of 8,448 cycles. L1As
        for the last 20 frames fall 12 or 40 cycles before or after the age
@@ -321,7 +324,7 @@ the node's crossings.
 Combined runs
 ~~~~~~~~~~~~~
 
-Four tests at 16 x 24 combine options that the tests above run apart. All
+Five tests at 16 x 24 combine options that the tests above run apart. All
 but ``lane_enable_live_small`` use the scenarios of other tests.
 
 .. list-table::
@@ -751,7 +754,7 @@ formal-sva`` runs each property as SVA in Verilator. The readout proofs run
 zvj_readout at 4 slots, 2 derandomizer entries, an expiry of 44 cycles and 2
 refused slots. They follow one L1A and one frame chosen by the solver and
 use four BX IDs, and the busy-reaction invariants cover a reaction of up to
-19 cycles. The design notes describe the readout proofs in full (design
+16 cycles. The design notes describe the readout proofs in full (design
 notes, section "Readout proofs").
 
 .. list-table::
