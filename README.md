@@ -94,10 +94,11 @@ The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
 HOME) on revision e9c394f, where all 111 top-level tests pass. It took 37
 minutes beside a layout, with the mutant stage on one row per unit (17
 rows). Later revisions changed documents and the layout cut script, merged
-three copies of the harness loop that spaces L1As into one routine, and
-had the isolation counts take the limit the model judged each cluster by.
-The tests that use those parts of the harness gave the same logs as in that
-run at both grids.
+three copies of the harness loop that spaces L1As into one routine
+(15dc96b), and had the isolation counts take the limit the model judged
+each cluster by (8706175). The RTL and harness have not changed since
+8706175, and there the `make test` tests that use those parts of the
+harness gave the same logs as in that run at both grids.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
