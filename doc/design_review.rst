@@ -1,10 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it,
-working concrete cases through it. A second reading of the plan added cases
-on the readout, isolation saturation, the reference BX ID and the reduced
-grid. Each row gives the failing case, its severity, what we changed, and the
+The findings below come from working concrete cases through the plan before
+design work. A second reading of the plan added cases on the readout,
+isolation saturation, the reference BX ID and the reduced grid. Each row gives the failing case, its severity, what we changed, and the
 test or run that covers it. Tests are named as in ``dv/tests/tests.txt``
 and the unit testbenches in ``dv/unit/``.
 
