@@ -303,6 +303,42 @@ the node's crossings.
        and hadronic value (511 in every other event), where the exact MET is
        zero.
      - ``met_symmetric``
+   * - ``jet_limits``
+     - Five kinds of event in turn. The first is a random event. The
+       second is a full-occupancy event with PU_THRESHOLD at its lowest
+       tower, which leaves no tower for rho, or one above it. In the third a
+       lone seed sits on a raised background whose area subtraction leaves
+       -1, 0 or 1. In the fourth a 9 x 9 block of unsaturated towers has a
+       sum less the subtraction of 0xFFFE, 0xFFFF, 0x10000 or above, with a
+       saturated jet elsewhere in every other such event. In the fifth
+       PU_THRESHOLD lies above every tower, so the subtraction of a full
+       window exceeds 16 bits, and it leaves -1, 0, 1 or more, with a
+       saturated EM tower below the seed in every other such event. Before
+       every event JET_SEED, PU_THRESHOLD, MET_THRESHOLD and HT_THRESHOLD
+       are written at a tower or jet value of that event or one above it,
+       where the kind does not set them. In turn, the event's last write
+       completes in the cycle before its header slot, or the next event's
+       first write completes in the header slot itself. Each of these writes
+       goes to a register whose change there alters the frame, where one
+       does, and the run fails when it misses its cycle.
+     - ``jet_limits_small``
+   * - ``jet_ties``
+     - In turn, 13 to 16 lone seeds in columns five apart and spread around
+       the ring, of one ET, of two adjacent ET values with the lower one at
+       the list's cut, or saturated, and two pairs of equal towers across
+       the phi seam within a 9 x 9 window, one pair on or next to the first
+       eta column and one on or next to the last.
+     - ``jet_ties_small``
+   * - ``met_axes``
+     - Towers and their mirror images about the x axis, the y axis and both
+       diagonals, each pair at least five towers from every other deposit,
+       so every tower is a jet of its own. In every other round low towers
+       below JET_SEED are mirrored as well. The other turns take events
+       whose sums cancel exactly (empty, opposite lanes, lanes a third of a
+       turn apart), a saturated half ring along an axis, which gives the
+       largest MET, and saturated jets in every fifth column on two or
+       three lanes five apart, which give an MHT several times larger.
+     - ``met_axes_small``
    * - ``isolation``
      - A few clusters per event, spaced so that their windows never meet,
        with ring energy in one quadrant. Some have a saturated centre,
@@ -403,6 +439,28 @@ given more than once, and an unknown name fails the run.
    * - ``isolation``
      - as ``isolation_split``, and clusters of both kinds lie at their table
        entry and one above it, also at ET 256 or more
+   * - ``jet_limits``
+     - a column has no live tower below PU_THRESHOLD and one has every
+       tower below it. Among the local maxima of tower ET there are a jet
+       whose seed tower
+       is at JET_SEED and one that would be a jet one below it, unsaturated
+       windows whose sum less the area subtraction is negative, 0, 1,
+       0xFFFE, 0xFFFF and above 0xFFFF, windows with a subtraction above
+       0xFFFF that make a jet and that do not, and a saturated window with
+       nothing left after the subtraction. A clamped unsaturated jet meets
+       a saturated one, a jet lies at HT_THRESHOLD and one below it, towers
+       lie at MET_THRESHOLD and PU_THRESHOLD and one below each, and
+       threshold writes that change the frame complete in the cycle before
+       a header slot and in the header slot.
+   * - ``jet_ties``
+     - the 12th and 13th jets tie in ET, unsaturated and saturated, a column
+       holds ``N_PHI / 5`` jets, and jets have a tower of equal ET in their
+       window across the phi seam in their own column, at a higher eta on
+       either side of the seam, and on an eta edge column
+   * - ``met_axes``
+     - the CORDIC inputs of MET and of MHT lie on each of the eight octant
+       boundaries and at zero, an event reaches the largest MET of the
+       grid, and an MHT exceeds twice that
    * - ``isolation_entries``
      - every entry of both isolation tables judges at least one isolated and
        one non-isolated sent cluster, and so does ET bin 15 of every eta bin

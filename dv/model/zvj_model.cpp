@@ -283,20 +283,25 @@ bool cluster_before(const Cluster& a, const Cluster& b) {
 
 // JETS
 
+bool jet_local_max(const CalEvent& cal, int eta, int phi) {
+  return local_max(cal, eta, phi, 4, [](const Tower& tower) -> uint32_t { return tower.et; });
+}
+
+uint32_t jet_area(const CalEvent& cal, int eta) {
+  uint32_t rho_sum = 0;
+  for (int e = std::max(0, eta - 4); e <= std::min(cal.n_eta - 1, eta + 4); ++e) rho_sum += cal.rho[e];
+  return (9 * rho_sum + 8) >> 4;
+}
+
 void find_jets(const CalEvent& cal, const Thresholds& thr, std::vector<Jet>& jets,
                std::vector<uint32_t>& sum9, std::vector<uint32_t>& nsat9) {
   assert(cal.n_phi >= 9);
   jets.clear();
   sum9.assign(cal.tower.size(), 0);
   nsat9.assign(cal.tower.size(), 0);
-  const auto tower_et = [](const Tower& tower) -> uint32_t { return tower.et; };
 
   for (int eta = 0; eta < cal.n_eta; ++eta) {
-    uint32_t rho_sum = 0;
-    for (int e = std::max(0, eta - 4); e <= std::min(cal.n_eta - 1, eta + 4); ++e) {
-      rho_sum += cal.rho[e];
-    }
-    const uint32_t subtract = (9 * rho_sum + 8) >> 4;
+    const uint32_t subtract = jet_area(cal, eta);
 
     for (int phi = 0; phi < cal.n_phi; ++phi) {
       const WindowSum window = window_sum(cal, eta, phi, 4);
@@ -305,7 +310,7 @@ void find_jets(const CalEvent& cal, const Thresholds& thr, std::vector<Jet>& jet
       nsat9[index] = window.nsat;
 
       if (cal.at(eta, phi).et < thr.jet_seed) continue;
-      if (!local_max(cal, eta, phi, 4, tower_et)) continue;
+      if (!jet_local_max(cal, eta, phi)) continue;
 
       const uint32_t et = window.et > subtract ? window.et - subtract : 0;
       if (window.nsat == 0 && et == 0) continue;

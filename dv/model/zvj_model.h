@@ -144,6 +144,8 @@ uint32_t calibrate_value(uint32_t raw, uint32_t gain);
 uint32_t recip(int n);  // RECIP[n]
 void find_jets(const CalEvent& cal, const Thresholds& thr, std::vector<Jet>& jets,
                std::vector<uint32_t>& sum9, std::vector<uint32_t>& nsat9);
+bool jet_local_max(const CalEvent& cal, int eta, int phi);  // tower ET over 9 x 9, tie order
+uint32_t jet_area(const CalEvent& cal, int eta);            // sub of centre column eta
 void find_eg(const CalEvent& cal, const Thresholds& thr, const EventIn& in,
              std::vector<Cluster>& clusters);
 void find_tau(const CalEvent& cal, const Thresholds& thr, const EventIn& in,

@@ -241,6 +241,8 @@ void Bench::tick() {
   if (completed && completed->write) regs_.write(completed->address, completed->data, completed->strb);
   if (table_write_cycles_.erase(cycle) && !(completed && completed->write && table_kind(completed->address)))
     fail_interface("no table write completes in this cycle");
+  if (write_cycles_.erase(cycle) && !(completed && completed->write))
+    fail_interface("no aimed register write completes in this cycle");
   StatusCycle status;
   status.reset = !rst_n;
   status.open = rst_n && (link_.open() || closing);
@@ -1018,6 +1020,7 @@ void Bench::tally(const Expected& entry) {
   flags_["with objects"] += !entry.out.jets.empty() && !entry.out.eg.empty() && !entry.out.tau.empty() &&
                             sums.et_total && sums.ht && sums.met && sums.mht;
   tally_isolation(entry);
+  if (corners_required()) tally_corners(entry);
 }
 
 void Bench::tally_isolation(const Expected& entry) {
@@ -1365,12 +1368,15 @@ int Bench::finish() {
   report_flag_reads();
   report_table_aims();
   report_reset_offsets();
+  report_corners();
   if (!table_write_cycles_.empty())
     fail_interface(std::to_string(table_write_cycles_.size()) + " expected table writes lie beyond the run");
+  if (!write_cycles_.empty())
+    fail_interface(std::to_string(write_cycles_.size()) + " aimed register writes lie beyond the run");
   for (const std::string& name : required_) {
     if (name == "isolation" || name == "isolation_split" || name == "isolation_share" ||
         name == "isolation_entries" || name == "races" || name == "bit_races" || name == "table_boundaries" ||
-        name == "reset_offsets")
+        name == "reset_offsets" || corner_outcome(name))
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())

@@ -39,6 +39,7 @@ class Bench {
   void daq_ready_percent(int percent) { ready_percent_ = percent; }
   void require(const std::string& outcome) { required_.push_back(outcome); }
   void require_isolation_split(int kind) { split_required_[kind] = true; }  // 0 e/gamma, 1 tau
+  void reach(const std::string& corner, uint64_t count) { corners_[corner] += count; }  // from a scenario
 
   // A table write aimed at the column or cluster centre column in slot cycle
   // user_slot, completing offset cycles after the cycle that makes it the
@@ -47,6 +48,7 @@ class Bench {
     table_aims_.insert({user_slot, {address, user_slot, offset}});
   }
   void expect_table_write(uint64_t cycle) { table_write_cycles_.insert(cycle); }
+  void expect_write(uint64_t cycle) { write_cycles_.insert(cycle); }  // any register, aimed by a scenario
 
   // RUN
   void run_to(uint64_t cycle);
@@ -84,6 +86,10 @@ class Bench {
   void check_accuracy(const Expected& entry);
   void tally(const Expected& entry);
   void tally_isolation(const Expected& entry);
+  bool corners_required() const;
+  static bool corner_outcome(const std::string& name);
+  void tally_corners(const Expected& entry);
+  void report_corners();
   void report_isolation();
   void report_counter_reads();
   void report_flag_reads();
@@ -232,6 +238,7 @@ class Bench {
   std::map<int, int> latency_;
   std::map<Group, int> known_misses_;
   std::map<std::string, int> flags_;  // expected outcomes, to show what a run covered
+  std::map<std::string, uint64_t> corners_;  // events at a jet, threshold or sum limit, by name
   std::array<uint64_t, kOutcomes> outcomes_{};
   std::array<uint64_t, kOwnOutcomes> own_{};
   int target_failures_ = 0;
@@ -293,6 +300,7 @@ class Bench {
   };
   std::multimap<uint64_t, TableAim> table_aims_;  // by user slot
   std::set<uint64_t> table_write_cycles_;
+  std::set<uint64_t> write_cycles_;
   std::array<std::array<BoundaryCount, 3>, kTableKinds> boundaries_{};
   uint64_t aims_missed_ = 0;
 

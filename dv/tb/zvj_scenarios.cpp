@@ -1140,6 +1140,439 @@ class Scenario {
     }
   }
 
+  // JETS AND SUMS AT THEIR LIMITS
+
+  static constexpr uint32_t kTowerEtMax = 1020;  // largest unsaturated tower ET
+
+  zvj::EventOut model_frame(const zvj::EventIn& in, const zvj::Thresholds& thr) {
+    zvj::EventIn copy = in;
+    copy.thr = thr;
+    return zvj::run_event(copy);
+  }
+
+  // The tower ET is split between EM and hadronic below their saturation
+  void put_et(zvj::EventIn& in, int eta, int phi, uint32_t et) {
+    const uint32_t em = std::min<uint32_t>(et / 2, zvj::kRawMax - 1);
+    zvj::set_tower(in, eta, phi, em, et - em);
+  }
+
+  // Area-subtracted ET of the jet at (eta, phi) before the clamp
+  static int64_t jet_raw(const zvj::EventIn& in, const zvj::Thresholds& thr, int eta, int phi) {
+    zvj::EventIn copy = in;
+    copy.thr = thr;
+    const zvj::CalEvent cal = zvj::calibrate(copy);
+    int64_t sum = 0;
+    for (int e = std::max(0, eta - 4); e <= std::min(kNEta - 1, eta + 4); ++e)
+      for (int d = -4; d <= 4; ++d) sum += cal.at(e, (phi + d + kNPhi) % kNPhi).et;
+    return sum - zvj::jet_area(cal, eta);
+  }
+
+  // A lone seed whose area subtraction leaves -1, 0 or 1. The towers of the
+  // window's columns outside its phi range are raised one step at a time
+  // below PU_THRESHOLD, which lowers the result by 0 or 1 per step.
+  void area_edge_event(zvj::EventIn& in, zvj::Thresholds& thr, int64_t target) {
+    thr.pu_threshold = uniform(rng_, 20, 80);
+    const int eta = random_eta();
+    const int phi = random_lane();
+    const uint32_t seed = uniform(rng_, std::max<uint32_t>(thr.pu_threshold, 30), 300);
+    put_et(in, eta, phi, seed);
+    thr.jet_seed = seed - uniform(rng_, 0, 1);
+    put_et(in, (eta + kNEta / 2) % kNEta, (phi + kNPhi / 2) % kNPhi, thr.pu_threshold);
+
+    std::vector<std::pair<int, int>> slots;
+    for (int e = std::max(0, eta - 4); e <= std::min(kNEta - 1, eta + 4); ++e)
+      for (int p = 0; p < kNPhi; ++p)
+        if (phi_distance(p, phi) > 4 && !(in.at(e, p) & 0x3FFFF)) slots.push_back({e, p});
+    std::shuffle(slots.begin(), slots.end(), rng_);
+    std::vector<uint32_t> level(slots.size(), 0);
+    for (size_t step = 0; jet_raw(in, thr, eta, phi) > target; ++step) {
+      const size_t index = step % slots.size();
+      if (step >= slots.size() * (thr.pu_threshold - 1)) break;
+      if (level[index] + 1 >= thr.pu_threshold) continue;
+      put_et(in, slots[index].first, slots[index].second, ++level[index]);
+    }
+  }
+
+  // A 9 x 9 block of unsaturated towers around the seed, with a sum minus
+  // the area subtraction near 0xFFFF on a quiet background
+  void clamp_event(zvj::EventIn& in, zvj::Thresholds& thr, int64_t target) {
+    in = quiet_event();
+    thr.pu_threshold = uniform(rng_, 1, 200);
+    thr.jet_seed = uniform(rng_, 2) ? kTowerEtMax : uniform(rng_, 0, kTowerEtMax);
+    const int eta = static_cast<int>(uniform(rng_, 4, kNEta - 5));
+    const int phi = random_lane();
+    for (int e = eta - 4; e <= eta + 4; ++e)
+      for (int d = -4; d <= 4; ++d) put_et(in, e, (phi + d + kNPhi) % kNPhi, 600);
+    put_et(in, eta, phi, kTowerEtMax);
+
+    // A saturated jet elsewhere ties with the clamped one in ET
+    if (uniform(rng_, 2)) zvj::build_saturated(in, random_eta(), (phi + kNPhi / 2) % kNPhi, true, false);
+
+    // The block lies above PU_THRESHOLD, so its values leave the subtraction alone
+    const int64_t area = 600 * 80 + kTowerEtMax - jet_raw(in, thr, eta, phi);
+    const int64_t rest = std::max<int64_t>(target + area - kTowerEtMax, 0);
+    const int64_t base = std::min<int64_t>(rest / 80, kTowerEtMax - 1);
+    int64_t extra = rest - 80 * base;
+    for (int e = eta - 4; e <= eta + 4; ++e)
+      for (int d = -4; d <= 4; ++d) {
+        if (e == eta && d == 0) continue;
+        const int64_t value = std::min<int64_t>(base + (extra > 0 ? 1 : 0), kTowerEtMax - 1);
+        extra -= value - base;
+        put_et(in, e, (phi + d + kNPhi) % kNPhi, static_cast<uint32_t>(value));
+      }
+  }
+
+  // PU_THRESHOLD above every tower, so rho follows towers near their ceiling
+  // and the subtraction of a full window exceeds 16 bits. The towers of the
+  // seed's columns outside its window are raised until the result is the
+  // target, first all of them a step at a time, then one tower at a time.
+  void high_rho_event(zvj::EventIn& in, zvj::Thresholds& thr, int64_t target) {
+    thr.pu_threshold = uniform(rng_, 1021, 0x3FF);
+    thr.jet_seed = uniform(rng_, 0, kTowerEtMax);
+    const int eta = random_eta();
+    const int phi = random_lane();
+    const uint32_t window = uniform(rng_, 800, 1000);
+    std::vector<std::pair<int, int>> slots;
+    for (int e = 0; e < kNEta; ++e)
+      for (int p = 0; p < kNPhi; ++p) {
+        const bool inside = std::abs(e - eta) <= 4 && phi_distance(p, phi) <= 4;
+        put_et(in, e, p, inside ? window - uniform(rng_, 0, 20) : window - 100);
+        if (!inside && std::abs(e - eta) <= 4) slots.push_back({e, p});
+      }
+    put_et(in, eta, phi, kTowerEtMax);
+    std::shuffle(slots.begin(), slots.end(), rng_);
+
+    // Half the windows hold a saturated EM tower below the seed, which makes
+    // a jet of the seed whatever the subtraction leaves
+    if (uniform(rng_, 2)) {
+      const int e = std::clamp(eta + static_cast<int>(uniform(rng_, 0, 2)) - 1, 0, kNEta - 1);
+      zvj::set_tower(in, e, (phi + 1 + static_cast<int>(uniform(rng_, 0, 2))) % kNPhi, zvj::kRawMax, 0);
+    }
+
+    const auto raise = [&](const std::pair<int, int>& slot) {
+      const uint32_t word = in.at(slot.first, slot.second);
+      const uint32_t et = (word & 0x1FF) + ((word >> 9) & 0x1FF);
+      if (et >= kTowerEtMax - 1) return false;
+      put_et(in, slot.first, slot.second, et + 1);
+      return true;
+    };
+    for (bool raised = true; raised && jet_raw(in, thr, eta, phi) > target + 64;) {
+      raised = false;
+      for (const auto& slot : slots) raised |= raise(slot);
+    }
+    for (size_t step = 0, idle = 0; idle < slots.size() && jet_raw(in, thr, eta, phi) > target; ++step)
+      idle = raise(slots[step % slots.size()]) ? 0 : idle + 1;
+  }
+
+  // A live tower ET of the event in the given range, zero when there is none
+  uint32_t pick_tower_et(const zvj::CalEvent& cal, uint32_t low, uint32_t high) {
+    std::vector<uint32_t> values;
+    for (const zvj::Tower& tower : cal.tower)
+      if (!tower.dead && tower.et >= low && tower.et <= high) values.push_back(tower.et);
+    return values.empty() ? 0 : values[uniform(rng_, static_cast<uint32_t>(values.size()))];
+  }
+
+  // Contents and settings of one event. JET_SEED, PU_THRESHOLD, MET_THRESHOLD
+  // and HT_THRESHOLD are put at a value of the event or one above it, except
+  // where the kind of event sets them itself.
+  std::pair<zvj::EventIn, zvj::Thresholds> limit_event(int event, const zvj::Tables& tables,
+                                                       const zvj::Thresholds& fixed) {
+    zvj::EventIn in = blank();
+    zvj::Thresholds thr = fixed;
+    const int round = event / 5;
+    switch (event % 5) {
+      case 2:
+        area_edge_event(in, thr, round % 3 - 1);
+        break;
+      case 4:
+        high_rho_event(in, thr, round % 4 < 3 ? round % 4 - 1 : uniform(rng_, 2, 3000));
+        break;
+      case 3: {
+        const int64_t targets[] = {0xFFFE, 0xFFFF, 0x10000, static_cast<int64_t>(uniform(rng_, 0x10001, 0x14000))};
+        clamp_event(in, thr, targets[round % 4]);
+        break;
+      }
+      default: {
+        // Every tower of a full-occupancy event is live and nonzero, so a
+        // PU_THRESHOLD at the lowest of them leaves no tower for rho.
+        const bool full = event % 5 == 1;
+        if (full)
+          full_.fill(in);
+        else
+          in = random_event();
+        in.tab = tables;
+        const zvj::CalEvent cal = zvj::calibrate(in);
+        if (full) {
+          uint32_t lowest = 2 * zvj::kRawMax;
+          for (const zvj::Tower& tower : cal.tower) lowest = std::min<uint32_t>(lowest, tower.et);
+          thr.pu_threshold = lowest + uniform(rng_, 0, 1);
+        } else {
+          const uint32_t pileup = pick_tower_et(cal, 1, 40);
+          thr.pu_threshold = pileup ? pileup + uniform(rng_, 0, 1) : uniform(rng_, 1, 40);
+        }
+        zvj::Thresholds open = thr;
+        open.jet_seed = 0;
+        const zvj::EventOut out = model_frame(in, open);
+        if (!out.all_jets.empty()) {
+          const zvj::Jet& jet = out.all_jets[uniform(rng_, static_cast<uint32_t>(out.all_jets.size()))];
+          thr.jet_seed = out.cal.at(jet.eta, jet.phi).et + uniform(rng_, 0, 1);
+        }
+        break;
+      }
+    }
+    in.tab = tables;
+
+    const zvj::CalEvent cal = zvj::calibrate(in);
+    const uint32_t tower = pick_tower_et(cal, 1, 1022);
+    thr.met_threshold = std::min<uint32_t>(tower + uniform(rng_, 0, 1), 0x3FF);
+    const zvj::EventOut out = model_frame(in, thr);
+    if (!out.all_jets.empty()) {
+      const zvj::Jet& jet = out.all_jets[uniform(rng_, static_cast<uint32_t>(out.all_jets.size()))];
+      thr.ht_threshold = std::min<uint32_t>(jet.et + uniform(rng_, 0, 1), 0xFFFF);
+    }
+    return {in, thr};
+  }
+
+  // Four threshold registers per event. Header slots alternate between two
+  // aims: the event's last write completes in the cycle before its header
+  // slot, or the next event's first write completes in the header slot
+  // itself, where it must not reach the event. Each aim takes a register
+  // whose change there alters the frame when one does.
+  void jet_limits() {
+    static constexpr uint32_t kAddress[4] = {reg::kJetSeed, reg::kPuThreshold, reg::kMetThreshold, reg::kHtThreshold};
+    const auto field = [](const zvj::Thresholds& thr, int index) {
+      const uint32_t values[4] = {thr.jet_seed, thr.pu_threshold, thr.met_threshold, thr.ht_threshold};
+      return values[index];
+    };
+    const auto with = [&](zvj::Thresholds thr, int index, const zvj::Thresholds& from) {
+      uint32_t* fields[4] = {&thr.jet_seed, &thr.pu_threshold, &thr.met_threshold, &thr.ht_threshold};
+      *fields[index] = field(from, index);
+      return thr;
+    };
+
+    const zvj::Tables tables = bench_.registers().tables();
+    const zvj::Thresholds initial = bench_.registers().thresholds();
+    std::vector<std::pair<zvj::EventIn, zvj::Thresholds>> events;
+    for (int event = 0; event < options_.events; ++event) events.push_back(limit_event(event, tables, initial));
+
+    // A register whose change alters the frame, tried in random order
+    const auto sharp_register = [&](size_t event, const zvj::Thresholds& other, int skip) -> std::pair<int, bool> {
+      const zvj::Thresholds& thr = events[event].second;
+      const Frame frame = model_frame(events[event].first, thr).frame;
+      std::array<int, 4> order = {0, 1, 2, 3};
+      std::shuffle(order.begin(), order.end(), rng_);
+      for (int index : order)
+        if (index != skip && field(other, index) != field(thr, index) &&
+            model_frame(events[event].first, with(thr, index, other)).frame != frame)
+          return {index, true};
+      return {order[0] != skip ? order[0] : order[1], false};
+    };
+
+    uint64_t before_sharp = 0, at_sharp = 0;
+    uint64_t next = bench_.cycle() + 2;  // earliest completion of the next write
+    int first = -1;                      // register the header slot before has written
+    for (size_t event = 0; event < events.size(); ++event) {
+      const zvj::Thresholds& thr = events[event].second;
+      const bool before_aim = event % 2 == 0 && event > 0;
+      const bool at_aim = event % 2 == 1 && event + 1 < events.size();
+      const uint64_t writes = first >= 0 ? 3 : 4;
+      const uint64_t start = send_at(plan(events[event].first), std::max(cursor_ + random_gap(), next + 2 * writes));
+
+      int last = -1;
+      if (before_aim) {
+        const auto [index, sharp] = sharp_register(event, events[event - 1].second, first);
+        last = index;
+        before_sharp += sharp;
+      }
+      for (int index = 0; index < 4; ++index) {
+        if (index == first || index == last) continue;
+        bench_.apb_write(next - 1, kAddress[index], field(thr, index));
+        next += 2;
+      }
+      if (last >= 0) {
+        bench_.apb_write(start - 2, kAddress[last], field(thr, last));
+        bench_.expect_write(start - 1);
+      }
+      next = start + 1;
+      first = -1;
+      if (at_aim) {
+        const auto [index, sharp] = sharp_register(event, events[event + 1].second, -1);
+        first = index;
+        at_sharp += sharp;
+        bench_.apb_write(start - 1, kAddress[index], field(events[event + 1].second, index));
+        bench_.expect_write(start);
+        next = start + 2;
+      }
+    }
+    bench_.reach("write_before", before_sharp);
+    bench_.reach("write_at", at_sharp);
+    std::cout << "zvj_sim: threshold writes changing the frame: " << before_sharp
+              << " completing in the cycle before a header slot, " << at_sharp << " in the header slot\n";
+  }
+
+  // TIES IN THE JET LIST AND ACROSS THE PHI SEAM
+
+  // Phi positions of one column at least five apart around the ring, from a
+  // random start, as many as fit
+  std::vector<int> spread_phi() {
+    const int count = kNPhi / 5;
+    std::vector<int> gaps(count, 5);
+    for (int extra = kNPhi - 5 * count; extra > 0; --extra) ++gaps[uniform(rng_, static_cast<uint32_t>(count))];
+    std::vector<int> phis;
+    int phi = random_lane();
+    for (int gap : gaps) {
+      phis.push_back(phi);
+      phi = (phi + gap) % kNPhi;
+    }
+    return phis;
+  }
+
+  // More lone seeds than the list holds, in columns five apart and filled
+  // around the ring, with ET of one value, two adjacent values, or saturated
+  void crowded_jets(zvj::EventIn& in, int event) {
+    std::vector<std::pair<int, int>> seeds;
+    for (int eta = static_cast<int>(uniform(rng_, 0, (kNEta - 1) % 5)); eta < kNEta; eta += 5)
+      for (int phi : spread_phi()) seeds.push_back({eta, phi});
+    std::shuffle(seeds.begin(), seeds.end(), rng_);
+    const size_t keep = uniform(rng_, zvj::kNumJets + 1, static_cast<uint32_t>(seeds.size()));
+    seeds.resize(std::max<size_t>(keep, std::min<size_t>(seeds.size(), zvj::kNumJets + 1)));
+
+    const uint32_t value = uniform(rng_, 20, 600);
+    const size_t higher = uniform(rng_, 0, zvj::kNumJets - 1);
+    for (size_t k = 0; k < seeds.size(); ++k) {
+      const auto [eta, phi] = seeds[k];
+      switch (event % 3) {
+        case 0:
+          put_et(in, eta, phi, value);
+          break;
+        case 1:
+          put_et(in, eta, phi, k < higher ? value + 1 : value);
+          break;
+        default:
+          zvj::build_saturated(in, eta, phi, true, uniform(rng_, 2) == 1);
+          break;
+      }
+    }
+  }
+
+  // Towers of equal ET on both sides of the phi seam, within a 9 x 9 window
+  // of each other, near the first and the last eta column in one event
+  void seam_pair(zvj::EventIn& in, bool low) {
+    const uint32_t value = uniform(rng_, 20, 600);
+    const int first = static_cast<int>(uniform(rng_, 0, 3));
+    const int distance = static_cast<int>(uniform(rng_, first + 1, 4));
+    const int last = (first - distance + kNPhi) % kNPhi;
+    const int eta = low ? static_cast<int>(uniform(rng_, 0, 1)) : kNEta - 1 - static_cast<int>(uniform(rng_, 0, 1));
+    const int step = static_cast<int>(uniform(rng_, 0, 4));
+    const int other = low ? eta + step : eta - step;
+    const bool swap = uniform(rng_, 2) == 1;
+    put_et(in, eta, swap ? last : first, value);
+    put_et(in, other, swap ? first : last, value);
+    if (uniform(rng_, 4) == 0) put_et(in, eta, (first + kNPhi / 2) % kNPhi, value);
+  }
+
+  void jet_ties() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = blank();
+      if (event % 2) {
+        seam_pair(in, true);
+        seam_pair(in, false);
+      } else {
+        crowded_jets(in, event / 2);
+      }
+      send(plan(in), random_gap());
+    }
+  }
+
+  // MET AND MHT ON THE AXES AND DIAGONALS
+
+  // Lane that mirrors lane p about the axis or diagonal of the given kind,
+  // so that the pair sums to a vector along one of the octant boundaries
+  static int mirror_lane(int phi, int kind) {
+    const int bases[4] = {kNPhi - 1, kNPhi / 2 - 1, kNPhi / 4 - 1, 3 * kNPhi / 4 - 1};
+    return ((bases[kind] - phi) % kNPhi + kNPhi) % kNPhi;
+  }
+
+  // Lone towers and their mirror images, at least five towers from every
+  // other deposit so each makes a jet of its own ET. Low towers below
+  // JET_SEED are mirrored as well in every other event. The CORDIC input
+  // is the sum shifted down by 8 bits, rounding towards minus infinity, so
+  // X = -Y stays on its diagonal only for lane sums that are multiples of
+  // 256. That mirror takes such towers and no low ones.
+  void mirrored_event(zvj::EventIn& in, int kind, bool low) {
+    std::vector<std::pair<int, int>> placed;
+    const auto apart = [&](int eta, int phi) {
+      for (const auto& [e, p] : placed)
+        if (std::abs(e - eta) <= 4 && phi_distance(p, phi) <= 4) return false;
+      return true;
+    };
+    const int pairs = static_cast<int>(uniform(rng_, 1, 3));
+    for (int pair = 0, tries = 0; pair < pairs && tries < 200; ++tries) {
+      const int phi = random_lane();
+      const int mirror = mirror_lane(phi, kind);
+      const int eta = random_eta();
+      const int other = low ? eta : random_eta();
+      if (!apart(eta, phi)) continue;
+      placed.push_back({eta, phi});
+      if (!apart(other, mirror)) {
+        placed.pop_back();
+        continue;
+      }
+      placed.push_back({other, mirror});
+      const uint32_t value = kind == 3 ? 256 * uniform(rng_, 1, 3) : uniform(rng_, 40, 1000);
+      put_et(in, eta, phi, value);
+      put_et(in, other, mirror, value);
+      ++pair;
+    }
+    if (!low || kind == 3) return;
+    for (int phi = 0; phi < kNPhi; ++phi) {
+      const int mirror = mirror_lane(phi, kind);
+      if (mirror < phi) continue;
+      for (int eta = 0; eta < kNEta; ++eta) {
+        if (in.at(eta, phi) || in.at(eta, mirror) || uniform(rng_, 3)) continue;
+        const uint32_t value = uniform(rng_, 1, 9);
+        put_et(in, eta, phi, value);
+        put_et(in, eta, mirror, value);
+      }
+    }
+  }
+
+  // In turn the four mirror kinds, an event whose sums cancel exactly (empty,
+  // opposite lanes or lanes a third of a turn apart), a saturated half ring
+  // along an axis, the largest MET the grid can make, and saturated jets in
+  // every fifth column on two or three lanes five apart, an MHT several
+  // times larger
+  void met_axes() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = blank();
+      const int kind = event % 7;
+      if (kind == 6) {
+        const int phi = random_lane();
+        const int lanes = static_cast<int>(uniform(rng_, 2, 3));
+        for (int eta = 0; eta < kNEta; eta += 5)
+          for (int lane = 0; lane < lanes; ++lane) zvj::build_saturated(in, eta, (phi + 5 * lane) % kNPhi, true, true);
+        send(plan(in), random_gap());
+        continue;
+      }
+      if (kind < 4) {
+        mirrored_event(in, kind, event / 7 % 2 == 1);
+      } else if (kind == 4) {
+        const int spokes = event / 7 % 3 == 0 ? 0 : event / 7 % 3 == 1 ? 2 : 3;
+        const int phi = random_lane();
+        const uint32_t value = uniform(rng_, 40, 1000);
+        for (int spoke = 0; spoke < spokes; ++spoke) {
+          const int lane = (phi + spoke * kNPhi / spokes) % kNPhi;
+          for (int eta = 0; eta < kNEta; eta += 5) put_et(in, eta, lane, value);
+        }
+      } else {
+        const int first = (event / 7 % 4) * kNPhi / 4;
+        for (int lane = first; lane < first + kNPhi / 2; ++lane)
+          for (int eta = 0; eta < kNEta; ++eta) zvj::build_saturated(in, eta, lane % kNPhi, true, true);
+      }
+      send(plan(in), random_gap());
+    }
+  }
+
   // ISOLATION
 
   // Seeds sit above every ring tower, so ring energy never forms a cluster of
@@ -2197,6 +2630,9 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"bit_race", [&] { scenario.bit_race(); }},
       {"met", [&] { scenario.met(); }},
       {"met_symmetric", [&] { scenario.met_symmetric(); }},
+      {"jet_limits", [&] { scenario.jet_limits(); }},
+      {"jet_ties", [&] { scenario.jet_ties(); }},
+      {"met_axes", [&] { scenario.met_axes(); }},
       {"isolation", [&] { scenario.isolation(); }},
       {"isolation_entries", [&] { scenario.isolation_entries(); }},
   };

@@ -74,11 +74,18 @@ Checks and reports:
                            table_boundaries (for every
                            table, 4 writes completing one cycle before, in
                            and one cycle after the first cycle seen by their
-                           column or cluster, each changing its result) or
+                           column or cluster, each changing its result),
                            reset_offsets (a reset at every cycle from the
                            header slot of a frame to its last beat, each
                            followed by a frame opening in the first cycle
-                           after it and compared)
+                           after it and compared), jet_limits (seeds at
+                           and one below JET_SEED, area subtraction leaving
+                           less than 0, 0, 1 and 0xFFFE to above 0xFFFF,
+                           jets, towers and writes at HT_THRESHOLD,
+                           MET_THRESHOLD, PU_THRESHOLD and the header slot),
+                           jet_ties (equal ET at the jet list's cut and
+                           across the phi seam) or met_axes (MET and MHT on
+                           the axes, the diagonals and zero)
 Registers, written after reset and before the first event:
   --reg NAME=VALUE         a register, a table word NAME[i], or every word of
                            a table (JET_SEED=10, EG_ISO_LUT[17]=0x40)
