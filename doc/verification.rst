@@ -36,6 +36,9 @@ Every run checks:
 APB bits that the register block must ignore (``i_pprot``,
 ``i_paddr[1:0]`` and ``i_pwdata`` of reads), held for each transfer.
 
+``--reset-cycles N`` sets the length of the reset from power-up, 8 cycles
+unless given.
+
 With ``--compare`` every frame is also compared bit for bit with the model:
 the header (BX ID, event number, flags, lane masks), the sorted jet, e/gamma
 and tau lists, the sums, and the unused bits, which must be zero. The first
@@ -321,7 +324,7 @@ the node's crossings.
 Combined runs
 ~~~~~~~~~~~~~
 
-Four tests at 16 x 24 combine options that the tests above run apart. All
+Six tests at 16 x 24 combine options that the tests above run apart. All
 but ``lane_enable_live_small`` use the scenarios of other tests.
 
 .. list-table::
@@ -354,6 +357,10 @@ but ``lane_enable_live_small`` use the scenarios of other tests.
        0, PU_THRESHOLD and HT_THRESHOLD at the largest field values, gains
        of 0xFFF, EG_ISO_LUT at 0 and TAU_ISO_LUT at 0xFFFE, and
        ``--apb-noise``
+   * - ``power_up_reset_1_small``
+     - ``random`` after a reset of one cycle from power-up, so that a
+       pipeline without reset has taken in a single input cycle when the
+       reset ends
 
 Required outcomes
 -----------------

@@ -8,8 +8,6 @@ using namespace zvj_tb;
 
 namespace {
 
-constexpr uint64_t kResetCycles = 8;
-
 void usage(std::ostream& out) {
   out << R"(usage: zvj_sim [options] [+verilator+...]
 
@@ -40,6 +38,7 @@ Events:
   --scenario NAME          stimulus, random by default (an unknown name lists all)
   --apb-noise              drive random PPROT, PADDR[1:0] and read PWDATA,
                            which the register block ignores
+  --reset-cycles N         length of the reset from power-up (8)
 Checks and reports:
   --compare                compare every frame with the model, as above
   --latency-histogram      print the number of events per latency
@@ -140,6 +139,9 @@ bool parse(int argc, char** argv, Options& options) {
       options.full_occupancy = true;
     } else if (arg == "--apb-noise") {
       options.apb_noise = true;
+    } else if (arg == "--reset-cycles") {
+      options.reset_cycles = std::strtoull(value().c_str(), nullptr, 0);
+      if (options.reset_cycles == 0) return false;
     } else if (arg == "--latency-histogram") {
       options.latency_histogram = true;
     } else if (arg == "--reg") {
@@ -229,8 +231,8 @@ int main(int argc, char** argv) {
   context->fatalOnError(false);
 
   Bench bench(options, context.get());
-  bench.reset_at(0, kResetCycles);
-  bench.run_to(kResetCycles);
+  bench.reset_at(0, options.reset_cycles);
+  bench.run_to(options.reset_cycles);
   if (!apply_registers(bench, options)) return 2;
 
   if (!run_scenario(bench, options)) return 2;

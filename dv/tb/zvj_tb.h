@@ -493,6 +493,7 @@ struct Options {
   std::string known_issues;
   std::vector<std::pair<std::string, std::string>> regs;
   bool apb_noise = false;      // random PPROT, PADDR[1:0] and read PWDATA
+  uint64_t reset_cycles = 8;   // first reset, from power-up
 
   // Upstream trigger and DAQ sink
   double l1a_rate = 0.0;       // per crossing
