@@ -14,7 +14,6 @@ module zvj_lane_count #(
 
   localparam int N_GROUP = (WIDTH + GROUP - 1) / GROUP;
   localparam int GROUP_W = $clog2(GROUP + 1);
-  localparam logic [COUNT_W-1:0] COUNT_MAX = COUNT_W'(WIDTH);
 
   logic [N_GROUP*GROUP-1:0]              padded;
   logic [      N_GROUP-1:0][GROUP_W-1:0] part_nxt;
@@ -56,8 +55,11 @@ module zvj_lane_count #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count <= COUNT_MAX);
+  // Checked only two cycles into a run, because without RESET the pipeline
+  // still holds power-up values in the first cycle after a one-cycle reset.
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !($past(i_rst_n) && $past(i_rst_n, 2)) || o_count == COUNT_W'($past($countones(i_bits), 2)));
 `endif
 
 endmodule

@@ -185,11 +185,6 @@ hold margin of 20 ps or less, before it went to 25 ps.
 - Only the `isolation_entries` tests judge clusters by every isolation table
   entry, with no pile-up, no saturated tower, the reset gains and limits
   below 0x100.
-- `power_up_reset_1_small` fails and is listed in
-  `dv/tests/known_issues.txt`. After a reset of one cycle from power-up the
-  `a_count_range` assertion of zvj_lane_count fails in the first cycle,
-  because the BX bit and match counts of zvj_link_rx have no reset and
-  still hold power-up values. Every frame of the run matches the model.
 - The mutant m71 (the MET store written in every cycle but a MET capture)
   survives and is listed in `dv/tests/known_issues.txt`. It looks
   equivalent, because idle CORDIC slots carry the same MET and tag, but no
