@@ -120,7 +120,8 @@ the node's crossings.
    * - ``saturated``
      - Random events with one to six saturated towers (EM, hadronic or
        both). Every eighth event is saturated throughout.
-     - ``saturated``, ``saturated_small``, ``extremes_small``
+     - ``saturated``, ``saturated_small``, ``extremes_small``,
+       ``thresholds_top_small``, ``thresholds_below_top_small``
    * - ``crc_error``
      - In the middle event one lane has a CRC bit flipped. Two events later
        the next lane has a bad trailer marker, and two events after that
@@ -154,11 +155,31 @@ the node's crossings.
        flipped BX ID bit. Frames are at least one cycle apart.
      - ``link_chaos``, ``link_chaos_small``, ``chaos_readout_small``,
        ``gatesim_links_small``
+   * - ``link_corners``
+     - Random events with lane faults in combinations, eight kinds in turn,
+       where a wrong marker has one random bit flipped:
+       the frame words kept on the data where valid is low (two silent
+       lanes, a tower slot and a trailer slot), two faults on one lane
+       (a header fault then lost valid, a header and a trailer fault, valid
+       lost twice, lost valid and a trailer fault), a header, lost-valid and
+       trailer fault on three neighbouring lanes, faults on the first and
+       last lane, one lane failing in two events in a row in different ways,
+       exactly half the lanes with a valid header and the rest with the
+       header word but valid low or with valid high and a wrong marker, so
+       no frame may open, and a BX ID vote that those lanes would turn. The scenario requires
+       ``link_corners``.
+     - ``link_corners_small``
    * - ``counter_saturation``
      - Empty events with one dead lane and one lane failing its CRC. The
        65,540 events of the test take the per-lane counters past
        saturation.
      - ``counter_saturation_small``
+   * - ``counter_clear``
+     - As ``counter_saturation``, then a CNT_CLEAR that completes in the
+       cycle in which one more faulty frame makes its trailer error
+       increment, so it drops it, and three faulty frames counted from
+       zero. All counters are read after each step.
+     - ``counter_clear_small``
    * - ``l1a_readout``
      - Random events, then L1As of the scenario at least 40 cycles apart
        for two in three events past the first eight, well after their
@@ -317,11 +338,41 @@ the node's crossings.
        a tau cluster on the same centre and in the same ET bin (section
        "Isolation table entries").
      - ``isolation_entries``, ``isolation_entries_small``
+   * - ``calib_corners``
+     - Gains and tower masks reloaded every eight events, with one gain per
+       ring from 0, 0x001, 0x3FF to 0x401, 0x7FF to 0x801, 0xFFE, 0xFFF and
+       steps in between, random bits in the unused bits of each GAIN word,
+       and about one tower in six masked. Even events put
+       on every tower the raw values of its ring's gains that meet a
+       rounding tie, the first value reaching 511 and the one below it, and
+       0, 1, 510 and 511. Odd events hold low rings under a grid of jets,
+       each ring with every tower, none, one or the towers at the edge below
+       PU_THRESHOLD, which is 0, 1, 1023 or random for the event, one ring
+       in two events with towers of 900 to 1010, and raw 511 on masked
+       towers only. The scenario requires ``calib_corners``.
+     - ``calib_corners_small``
+   * - ``frame_extremes``
+     - Isolation tables at 0xFFFE, then in turn: a 9 x 9 block of towers of
+       490 to 510 in both parts (some with a saturated ring tower), objects
+       of every kind on the last eta and phi index, a grid of seeds, most
+       with fine-grain bits, that fills every list (in every other such
+       event with saturated seeds), every header flag at once, every lane
+       losing valid, every lane failing its trailer, and the reference BX
+       ID 0xFFF on every lane. The scenario requires ``frame_extremes``.
+     - ``frame_extremes_small``
+   * - ``seed_ties``
+     - Two pairs of seed towers per event, tied in EM, in ET or in both,
+       with low towers around them in the 9 x 9 window. The first pair lies
+       across the phi seam on the first or second eta column, the second on
+       the last two columns, straight or diagonal in phi or side by side in
+       eta. In every fourth event the columns are random. Two events in
+       three have an empty background.
+     - ``seed_ties_small``
 
 Combined runs
 ~~~~~~~~~~~~~
 
-Four tests at 16 x 24 combine options that the tests above run apart. All
+Seven tests at 16 x 24 combine options that the tests above run apart. All
 but ``lane_enable_live_small`` use the scenarios of other tests.
 
 .. list-table::
@@ -354,6 +405,14 @@ but ``lane_enable_live_small`` use the scenarios of other tests.
        0, PU_THRESHOLD and HT_THRESHOLD at the largest field values, gains
        of 0xFFF, EG_ISO_LUT at 0 and TAU_ISO_LUT at 0xFFFE, and
        ``--apb-noise``
+   * - ``thresholds_top_small``
+     - saturated events with JET_SEED, EG_SEED, TAU_SEED, MET_THRESHOLD and
+       HT_THRESHOLD at their largest field values and PU_THRESHOLD at 0, so
+       no tower reaches the jet or tau seed or the MET threshold and only
+       towers with a saturated EM part seed e/gamma clusters
+   * - ``thresholds_below_top_small``
+     - the same one below the largest values, so only towers saturated in
+       both parts seed jets and tau clusters and count in the total ET
 
 Required outcomes
 -----------------
@@ -408,6 +467,41 @@ given more than once, and an unknown name fails the run.
        one non-isolated sent cluster, and so does ET bin 15 of every eta bin
        among clusters of ET 256 to 1022. Each cluster is counted in the
        entry the model judged it by.
+   * - ``link_corners``
+     - every corner of the ``link_corners`` scenario is seen at the lane
+       inputs of a frame that opened, or for the no-open case in a cycle
+       with no frame open: a header or trailer word with valid low and the
+       tower words kept on the data after valid is lost (shown by a matching
+       CRC over the data), a wrong marker with the reference BX ID, each
+       double fault, no frame and a BX ID vote that header words with valid
+       low or valid words with a wrong marker would turn, neighbouring lanes
+       failing differently, the first and last lane failing, a lane failing
+       differently in two events in a row, and header and trailer markers
+       wrong in each single bit
+   * - ``calib_corners``
+     - every calibration corner is met by a live tower (a rounding tie, a
+       result of exactly 511, a clamped result, gain 0 on raw 511, the
+       largest gain on raw 510 and unclamped, both for EM and hadronic), raw
+       511 lies on a masked tower and in an event that is not saturated,
+       and every pile-up corner is met in a ring under a sent unsaturated
+       jet (every tower, no tower or one tower below PU_THRESHOLD, a tower
+       at it, dead towers beside live ones below it, a rho of 8192 or more,
+       and PU_THRESHOLD at 0 and 1023)
+   * - ``frame_extremes``
+     - a sent jet is clamped at 0xFFFF without saturation, a saturated jet
+       is in the last place of a full list, e/gamma and tau ET are clamped
+       without saturation, a tau isolation is clamped without saturation
+       against a limit that the wrapped value would pass, objects of every
+       kind lie on the last eta and phi index, the lists are full with an
+       isolated fine-grain cluster of each kind in the last place, and
+       frames carry every header flag, every lane in the header mask, every
+       lane in the trailer mask and the reference BX ID 0xFFF
+   * - ``seed_ties``
+     - sent e/gamma and tau clusters have a core neighbour tied with the
+       seed (in EM for e/gamma, in ET for tau) across the phi seam on an
+       eta edge column, tied with a different value of the other kind, and
+       tied at the next eta, and clusters of both kinds on an eta edge
+       column have nonzero isolation below the clamp
 
 Crossings and L1As
 ------------------
@@ -671,7 +765,8 @@ The test inputs in ``dv/tests/cases/`` use the same format.
        ``tau_iso_lut_mixed_small.hex`` with ``tower_mask.hex``
      - ``tables_mixed_small``
    * - ``eg_iso_lut_entries.hex``, ``tau_iso_lut_entries.hex``
-     - ``isolation_entries``, ``isolation_entries_small``
+     - ``isolation_entries``, ``isolation_entries_small``,
+       ``seed_ties_small``
 
 The mixed tables (``*_mixed*.hex``) are generated by
 ``python3 dv/tests/cases/make_tables.py`` for the random scenario at pile-up
@@ -720,7 +815,8 @@ The harness does not check these rules of the interface specification:
 * The wrap of the 24-bit event number and of EVENT_COUNT, and the
   saturation of the 32-bit readout counters. They need 16.7 million frames
   or 2^32 counts, far beyond a simulation run. The 16-bit lane counters are
-  taken past saturation by ``counter_saturation_small``.
+  taken past saturation by ``counter_saturation_small`` and cleared there
+  by ``counter_clear_small``.
 * ``o_gt_valid``, ``o_daq_tvalid`` and ``o_busy`` in the first cycle of a
   reset. They are checked low from the second reset cycle on, because a
   registered output still shows the cycle before the reset edge.

@@ -1018,6 +1018,7 @@ void Bench::tally(const Expected& entry) {
   flags_["with objects"] += !entry.out.jets.empty() && !entry.out.eg.empty() && !entry.out.tau.empty() &&
                             sums.et_total && sums.ht && sums.met && sums.mht;
   tally_isolation(entry);
+  tally_corners(entry);
 }
 
 void Bench::tally_isolation(const Expected& entry) {
@@ -1097,6 +1098,243 @@ void Bench::report_isolation_entries() {
 // clusters on both sides of a table entry, also above the ET of the last bin.
 // A split asks for both outcomes only, a share for each outcome in at least
 // kIsolationShare percent of the clusters of every kind.
+namespace {
+
+const std::vector<std::string> kCalibCorners = {
+    "gain rounding tie",
+    "gain to exactly 511",
+    "gain clamped at 511",
+    "gain 0 on raw 511",
+    "largest EM gain unclamped",
+    "largest hadronic gain unclamped",
+    "largest EM gain on raw 510",
+    "largest hadronic gain on raw 510",
+    "masked tower with raw 511",
+    "raw 511 on masked towers only",
+    "ring with every tower below PU_THRESHOLD",
+    "ring with live towers and none below PU_THRESHOLD",
+    "ring with one tower below PU_THRESHOLD",
+    "tower ET equal to PU_THRESHOLD",
+    "ring with dead towers and towers below PU_THRESHOLD",
+    "PU_THRESHOLD 0 under a jet",
+    "PU_THRESHOLD 1023 under a jet",
+    "rho of 8192 or more under a jet"};
+
+const std::vector<std::string> kFrameCorners = {
+    "jet ET clamped without saturation",
+    "saturated jet in the last list place",
+    "e/gamma ET clamped without saturation",
+    "tau ET clamped without saturation",
+    "tau isolation clamped without saturation, deciding",
+    "jet at the last eta and phi",
+    "e/gamma at the last eta and phi",
+    "tau at the last eta and phi",
+    "full lists",
+    "every header flag",
+    "header mask of every lane",
+    "trailer mask of every lane",
+    "reference BX ID 0xFFF",
+    "isolated fine-grain e/gamma in the last list place",
+    "isolated fine-grain tau in the last list place"};
+
+const std::vector<std::string> kTieCorners = {
+    "e/gamma seed tied in EM across the phi seam on an eta edge",
+    "tau seed tied in ET across the phi seam on an eta edge",
+    "e/gamma seed tied in EM with a neighbour of other ET",
+    "tau seed tied in ET with a neighbour of other EM",
+    "e/gamma seed tied in EM with a later neighbour in eta",
+    "tau seed tied in ET with a later neighbour in eta",
+    "e/gamma cluster on an eta edge with isolation energy",
+    "tau cluster on an eta edge with isolation energy"};
+
+}  // namespace
+
+// Pile-up corners count only for rings under a sent unsaturated jet, whose
+// ET shows the ring's rho. Calibration corners count on live towers, whose
+// ET reaches the total ET.
+void Bench::tally_corners(const Expected& entry) {
+  const zvj::EventIn& in = entry.event.in;
+  const zvj::EventOut& out = entry.out;
+  const zvj::CalEvent& cal = out.cal;
+  const zvj::Thresholds& thr = in.thr;
+  const auto note = [this](const char* name) { ++corners_[name]; };
+
+  // CALIBRATION
+  bool masked_511 = false;
+  for (int eta = 0; eta < kNEta; ++eta) {
+    const zvj::Tables& tab = in.tables(eta);
+    for (int phi = 0; phi < kNPhi; ++phi) {
+      const uint32_t word = in.at(eta, phi);
+      const zvj::Tower& tower = cal.at(eta, phi);
+      const bool raw_511 = (word & 0x1FF) == zvj::kRawMax || ((word >> 9) & 0x1FF) == zvj::kRawMax;
+      if (tower.dead) {
+        if (raw_511 && ((tab.tower_mask[phi] >> eta) & 1)) {
+          note("masked tower with raw 511");
+          masked_511 = true;
+        }
+        continue;
+      }
+      for (int part = 0; part < 2; ++part) {
+        const uint32_t raw = (word >> (9 * part)) & 0x1FF;
+        const uint32_t gain = (part ? tab.gain_had[eta] : tab.gain_em[eta]) & 0xFFF;
+        if (raw == zvj::kRawMax) {
+          if (gain == 0) note("gain 0 on raw 511");
+          continue;
+        }
+        const uint32_t scaled = (raw * gain + 512) >> 10;
+        if (raw && (raw * gain) % 1024 == 512) note("gain rounding tie");
+        if (scaled == zvj::kRawMax) note("gain to exactly 511");
+        if (scaled > zvj::kRawMax) note("gain clamped at 511");
+        if (gain == 0xFFF && raw && scaled < zvj::kRawMax)
+          note(part ? "largest hadronic gain unclamped" : "largest EM gain unclamped");
+        if (gain == 0xFFF && raw == zvj::kRawMax - 1)
+          note(part ? "largest hadronic gain on raw 510" : "largest EM gain on raw 510");
+      }
+    }
+  }
+  if (masked_511 && !cal.sat) note("raw 511 on masked towers only");
+
+  // PILE-UP, rings under sent jets
+  std::set<int> rings;
+  for (const zvj::Jet& jet : out.jets) {
+    if (jet.sat || jet.et == 0) continue;
+    for (int eta = std::max(0, jet.eta - 4); eta <= std::min(kNEta - 1, jet.eta + 4); ++eta) rings.insert(eta);
+  }
+  if (!rings.empty() && thr.pu_threshold == 0) note("PU_THRESHOLD 0 under a jet");
+  if (!rings.empty() && thr.pu_threshold == 0x3FF) note("PU_THRESHOLD 1023 under a jet");
+  for (int eta : rings) {
+    int below = 0, live = 0, dead = 0, at = 0;
+    uint32_t sum = 0;
+    for (int phi = 0; phi < kNPhi; ++phi) {
+      const zvj::Tower& tower = cal.at(eta, phi);
+      if (tower.dead) {
+        ++dead;
+        continue;
+      }
+      ++live;
+      at += thr.pu_threshold > 0 && tower.et == thr.pu_threshold;
+      if (tower.et < thr.pu_threshold) {
+        ++below;
+        sum += tower.et;
+      }
+    }
+    if (below == kNPhi && sum > 0) note("ring with every tower below PU_THRESHOLD");
+    if (below == 0 && live > 0 && thr.pu_threshold > 0) note("ring with live towers and none below PU_THRESHOLD");
+    if (below == 1 && sum > 0) note("ring with one tower below PU_THRESHOLD");
+    if (at > 0 && below > 0) note("tower ET equal to PU_THRESHOLD");
+    if (dead > 0 && below > 0 && sum > 0) note("ring with dead towers and towers below PU_THRESHOLD");
+    if (cal.rho[eta] >= 8192) note("rho of 8192 or more under a jet");
+  }
+
+  // FRAME FIELDS
+  for (const zvj::Jet& jet : out.jets) {
+    const size_t index = static_cast<size_t>(jet.phi * kNEta + jet.eta);
+    uint32_t rho = 0;
+    for (int eta = std::max(0, jet.eta - 4); eta <= std::min(kNEta - 1, jet.eta + 4); ++eta) rho += cal.rho[eta];
+    const uint32_t subtract = (9 * rho + 8) >> 4;
+    if (!jet.sat && out.sum9[index] > subtract && out.sum9[index] - subtract > zvj::kJetEtMax)
+      note("jet ET clamped without saturation");
+    if (jet.eta == kNEta - 1 && jet.phi == kNPhi - 1) note("jet at the last eta and phi");
+  }
+  if (out.jets.size() == static_cast<size_t>(zvj::kNumJets) && out.jets.back().sat)
+    note("saturated jet in the last list place");
+
+  for (int kind = 0; kind < 2; ++kind) {
+    const std::vector<zvj::Cluster>& list = kind ? out.tau : out.eg;
+    for (const zvj::Cluster& cluster : list) {
+      uint32_t core_em = 0, core_et = 0, core_sat = 0;
+      for (int eta = cluster.eta - 1; eta <= cluster.eta + 1; ++eta) {
+        if (eta < 0 || eta >= kNEta) continue;
+        for (int d_phi = -1; d_phi <= 1; ++d_phi) {
+          const zvj::Tower& tower = cal.at(eta, (cluster.phi + d_phi + kNPhi) % kNPhi);
+          core_em += tower.em;
+          core_et += tower.et;
+          core_sat += tower.sat;
+        }
+      }
+      if (core_sat == 0 && (kind ? core_et : core_em) > zvj::kClusterEtMax)
+        note(kind ? "tau ET clamped without saturation" : "e/gamma ET clamped without saturation");
+      if (cluster.eta == kNEta - 1 && cluster.phi == kNPhi - 1)
+        note(kind ? "tau at the last eta and phi" : "e/gamma at the last eta and phi");
+
+      // Ties with a core neighbour, which the seed rule breaks by position
+      const zvj::Tower& seed = cal.at(cluster.eta, cluster.phi);
+      const bool edge = cluster.eta == 0 || cluster.eta == kNEta - 1;
+      for (int eta = cluster.eta - 1; eta <= cluster.eta + 1; ++eta) {
+        if (eta < 0 || eta >= kNEta) continue;
+        for (int d_phi = -1; d_phi <= 1; ++d_phi) {
+          const int phi = (cluster.phi + d_phi + kNPhi) % kNPhi;
+          if (eta == cluster.eta && d_phi == 0) continue;
+          const zvj::Tower& other = cal.at(eta, phi);
+          const bool tied = kind ? other.et == seed.et : other.em == seed.em;
+          if (!tied) continue;
+          const bool seam = (cluster.phi == 0 && phi == kNPhi - 1) || (cluster.phi == kNPhi - 1 && phi == 0);
+          if (seam && edge)
+            note(kind ? "tau seed tied in ET across the phi seam on an eta edge"
+                      : "e/gamma seed tied in EM across the phi seam on an eta edge");
+          if (kind ? other.em != seed.em : other.et != seed.et)
+            note(kind ? "tau seed tied in ET with a neighbour of other EM"
+                      : "e/gamma seed tied in EM with a neighbour of other ET");
+          if (eta > cluster.eta)
+            note(kind ? "tau seed tied in ET with a later neighbour in eta"
+                      : "e/gamma seed tied in EM with a later neighbour in eta");
+        }
+      }
+      if (edge && cluster.isolation > 0 && cluster.isolation < zvj::kIsoMax)
+        note(kind ? "tau cluster on an eta edge with isolation energy" : "e/gamma cluster on an eta edge with isolation energy");
+      if (kind) {
+        const size_t index = static_cast<size_t>(cluster.phi * kNEta + cluster.eta);
+        const uint32_t ring = out.sum9[index] - core_et;
+        if (out.nsat9[index] == core_sat && ring > zvj::kIsoMax && cluster.limit < zvj::kIsoMax &&
+            cluster.limit >= (ring & zvj::kIsoMax))
+          note("tau isolation clamped without saturation, deciding");
+      }
+    }
+    if (list.size() == static_cast<size_t>(kind ? zvj::kNumTau : zvj::kNumEg) && list.back().iso && list.back().fg)
+      note(kind ? "isolated fine-grain tau in the last list place" : "isolated fine-grain e/gamma in the last list place");
+  }
+  if (out.jets.size() == static_cast<size_t>(zvj::kNumJets) && out.eg.size() == static_cast<size_t>(zvj::kNumEg) &&
+      out.tau.size() == static_cast<size_t>(zvj::kNumTau))
+    note("full lists");
+  if (out.link_error && cal.sat && in.bx_split && out.lost_valid && out.trailer) note("every header flag");
+  bool every_header = true, every_trailer = true;
+  for (int lane = 0; lane < kNPhi; ++lane) {
+    every_header &= ((out.hdr_mask[lane / 64] >> (lane % 64)) & 1) != 0;
+    every_trailer &= ((out.trl_mask[lane / 64] >> (lane % 64)) & 1) != 0;
+  }
+  if (every_header) note("header mask of every lane");
+  if (every_trailer) note("trailer mask of every lane");
+  if (in.bx == 0xFFF) note("reference BX ID 0xFFF");
+}
+
+// Corners are printed when reached, and a required family fails the run
+// unless each of its corners was reached at least once
+void Bench::report_corners() {
+  const bool link = std::find(required_.begin(), required_.end(), "link_corners") != required_.end();
+  const bool calib = std::find(required_.begin(), required_.end(), "calib_corners") != required_.end();
+  const bool frame = std::find(required_.begin(), required_.end(), "frame_extremes") != required_.end();
+  const bool ties = std::find(required_.begin(), required_.end(), "seed_ties") != required_.end();
+
+  const std::array<uint64_t, kLinkCorners>& link_counts = link_.corners();
+  for (int corner = 0; corner < kLinkCorners; ++corner) {
+    const char* name = link_corner_name(static_cast<LinkCorner>(corner));
+    if (link_counts[corner] || link)
+      std::printf("zvj_sim: link corner: %s: %llu\n", name, static_cast<unsigned long long>(link_counts[corner]));
+    if (link && link_counts[corner] == 0) fail_interface(std::string("the run never reached the link corner: ") + name);
+  }
+  for (const auto* family : {&kCalibCorners, &kFrameCorners, &kTieCorners}) {
+    const bool required = family == &kCalibCorners ? calib : family == &kFrameCorners ? frame : ties;
+    const char* title = family == &kCalibCorners ? "calibration" : family == &kFrameCorners ? "frame" : "seed tie";
+    for (const std::string& name : *family) {
+      const auto found = corners_.find(name);
+      const uint64_t count = found == corners_.end() ? 0 : found->second;
+      if (count || required)
+        std::printf("zvj_sim: %s corner: %s: %llu\n", title, name.c_str(), static_cast<unsigned long long>(count));
+      if (required && count == 0) fail_interface("the run never reached the corner: " + name);
+    }
+  }
+}
+
 void Bench::report_isolation() {
   static constexpr uint64_t kIsolationShare = 30;
   const bool required = std::find(required_.begin(), required_.end(), "isolation") != required_.end();
@@ -1365,12 +1603,14 @@ int Bench::finish() {
   report_flag_reads();
   report_table_aims();
   report_reset_offsets();
+  report_corners();
   if (!table_write_cycles_.empty())
     fail_interface(std::to_string(table_write_cycles_.size()) + " expected table writes lie beyond the run");
   for (const std::string& name : required_) {
     if (name == "isolation" || name == "isolation_split" || name == "isolation_share" ||
         name == "isolation_entries" || name == "races" || name == "bit_races" || name == "table_boundaries" ||
-        name == "reset_offsets")
+        name == "reset_offsets" || name == "link_corners" || name == "calib_corners" || name == "frame_extremes" ||
+        name == "seed_ties")
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())

@@ -281,6 +281,11 @@ class Bench {
   std::array<std::array<EntryOutcomes, 8>, 2> clamped_{};    // ET 256 to 1022, by eta bin
   void report_isolation_entries();
 
+  // CORNERS of calibration, pile-up and frame fields reached by sent objects
+  void tally_corners(const Expected& entry);
+  void report_corners();
+  std::map<std::string, uint64_t> corners_;
+
   // TABLE WRITES AT A BOUNDARY
   struct TableAim {
     uint32_t address;

@@ -82,6 +82,7 @@ uint64_t Traffic::place(const FramePlan& plan, uint64_t start) {
     const uint32_t reserved = plan.random_reserved ? static_cast<uint32_t>(rng_()) : 0;
     words[0] = header_word(fault.bx.value_or(plan.bx ^ fault.bx_flip), reserved);
     if (fault.bad_header_marker) words[0] ^= 0x400000;
+    words[0] ^= static_cast<uint32_t>(fault.header_marker_flip) << 16;
     for (int eta = 0; eta < kNEta; ++eta) {
       uint32_t word = plan.towers[lane * kNEta + eta] & 0xFFFFFF;
       if (plan.random_reserved) word |= (static_cast<uint32_t>(rng_()) & 0xF) << 20;
@@ -90,7 +91,8 @@ uint64_t Traffic::place(const FramePlan& plan, uint64_t start) {
     uint16_t crc = 0xFFFF;
     for (int slot = 0; slot < kTrailerSlot; ++slot) crc = crc16_word(crc, words[slot]);
     crc ^= fault.crc_flip;
-    words[kTrailerSlot] = ((fault.bad_trailer_marker ? kTrailerMarker ^ 0x01 : kTrailerMarker) << 16) | crc;
+    const uint32_t marker = (fault.bad_trailer_marker ? kTrailerMarker ^ 0x01 : kTrailerMarker) ^ fault.trailer_marker_flip;
+    words[kTrailerSlot] = (marker << 16) | crc;
 
     // Valid pattern
     for (int slot = 0; slot < kSlots; ++slot) {
@@ -98,8 +100,9 @@ uint64_t Traffic::place(const FramePlan& plan, uint64_t start) {
       if (fault.drop_from >= 0 && slot >= fault.drop_from &&
           (fault.drop_count == 0 || slot < fault.drop_from + fault.drop_count))
         valid = false;
+      if (slot == fault.drop_again) valid = false;
       const uint64_t cycle = start + slot + fault.delay;
-      set(cycle, lane, valid, valid ? words[slot] : idle_word(rng_));
+      set(cycle, lane, valid, valid || fault.keep_words ? words[slot] : idle_word(rng_));
     }
   }
   crossings_[start] = plan.crossing;
@@ -130,11 +133,36 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
       ++headers;
       for (int bit = 0; bit < 12; ++bit) ones[bit] += (word >> bit) & 1;
     }
-    if (enabled == 0 || 2 * headers <= enabled) return false;
+    // Header words with valid low, and valid words with a marker one bit off
+    int markers = 0, valids = 0;
+    std::array<int, 12> marker_ones{}, valid_ones{};
+    for (int lane = 0; lane < kNPhi; ++lane) {
+      if (!regs.lane_enabled(lane)) continue;
+      const uint32_t word = traffic.data(cycle, lane);
+      const uint32_t wrong = (word >> 16) ^ kHeaderMarker;
+      const bool marker = wrong == 0;
+      const bool valid = traffic.valid(cycle, lane) && !(wrong & (wrong - 1));  // marker at most one bit off
+      markers += marker;
+      valids += valid;
+      for (int bit = 0; bit < 12; ++bit) {
+        marker_ones[bit] += marker && ((word >> bit) & 1);
+        valid_ones[bit] += valid && ((word >> bit) & 1);
+      }
+    }
+    if (enabled == 0 || 2 * headers <= enabled) {
+      if (enabled && 2 * markers > enabled) ++corners_[static_cast<int>(LinkCorner::kNoOpenWithoutValid)];
+      if (enabled && 2 * valids > enabled) ++corners_[static_cast<int>(LinkCorner::kNoOpenWrongMarker)];
+      return false;
+    }
 
-    uint32_t reference = 0;
-    for (int bit = 0; bit < 12; ++bit)
+    uint32_t reference = 0, marker_vote = 0, valid_vote = 0;
+    for (int bit = 0; bit < 12; ++bit) {
       if (2 * ones[bit] > headers) reference |= 1u << bit;
+      if (2 * marker_ones[bit] > markers) marker_vote |= 1u << bit;
+      if (2 * valid_ones[bit] > valids) valid_vote |= 1u << bit;
+    }
+    if (marker_vote != reference) ++corners_[static_cast<int>(LinkCorner::kVoteWithoutValid)];
+    if (valid_vote != reference) ++corners_[static_cast<int>(LinkCorner::kVoteWrongMarker)];
 
     event_ = LinkEvent();
     event_.in.init(kNEta, kNPhi);
@@ -144,11 +172,16 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
     event_.open_cycle = cycle;
     event_.crossing = traffic.crossing(cycle);
     crc_.assign(kNPhi, 0xFFFF);
+    data_crc_.assign(kNPhi, 0xFFFF);
+    tower_valid_.assign(kNPhi, std::vector<uint8_t>(kNEta, 0));
+    header_valid_.assign(kNPhi, 0);
 
     int matching = 0;
     for (int lane = 0; lane < kNPhi; ++lane) {
       zvj::LaneStatus& status = event_.in.lane[lane];
       const uint32_t word = traffic.data(cycle, lane);
+      data_crc_[lane] = crc16_word(0xFFFF, word);
+      header_valid_[lane] = traffic.valid(cycle, lane);
       if (!regs.lane_enabled(lane)) {
         status.state = zvj::LaneState::kDisabled;
       } else if (traffic.valid(cycle, lane) && (word >> 16) == kHeaderMarker &&
@@ -159,6 +192,15 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
       } else {
         status.state = zvj::LaneState::kHeaderError;
         regs.count_header_error(lane, cycle);
+        if ((word >> 16) == kHeaderMarker && (word & 0xFFF) == reference && !traffic.valid(cycle, lane))
+          ++corners_[static_cast<int>(LinkCorner::kHeaderWithoutValid)];
+        if ((word >> 16) != kHeaderMarker && (word & 0xFFF) == reference && traffic.valid(cycle, lane))
+          ++corners_[static_cast<int>(LinkCorner::kBadMarkerMatchingBx)];
+        const uint32_t wrong = (word >> 16) ^ kHeaderMarker;
+        if (traffic.valid(cycle, lane) && wrong && !(wrong & (wrong - 1))) {
+          header_marker_bits_ |= wrong;
+          corners_[static_cast<int>(LinkCorner::kHeaderMarkerBits)] = header_marker_bits_ == 0xFF;
+        }
       }
     }
     event_.in.bx_split = 2 * matching <= enabled;
@@ -177,6 +219,8 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
       zvj::LaneStatus& status = event_.in.lane[lane];
       const uint32_t word = traffic.data(cycle, lane);
       event_.in.at(eta, lane) = word;
+      data_crc_[lane] = crc16_word(data_crc_[lane], word);
+      tower_valid_[lane][eta] = traffic.valid(cycle, lane);
       if (status.state != zvj::LaneState::kLive) continue;
       if (!traffic.valid(cycle, lane)) {
         status.state = zvj::LaneState::kLostValid;
@@ -190,6 +234,7 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
   }
 
   // Trailer slot
+  note_corners(traffic, cycle);
   for (int lane = 0; lane < kNPhi; ++lane) {
     zvj::LaneStatus& status = event_.in.lane[lane];
     if (status.state != zvj::LaneState::kLive) continue;
@@ -202,9 +247,96 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
   event_.trailer_cycle = cycle;
   closed = event_;
   regs.flag_event(closed);
+
+  // Fault kinds by lane, for the corners of the next event
+  previous_ = event_.in.lane;
+  previous_evnum_ = evnum_;
   open_ = false;
   evnum_ = (evnum_ + 1) & 0xFFFFFF;
   return true;
+}
+
+// LINK CORNERS
+
+const char* link_corner_name(LinkCorner corner) {
+  static const char* const kNames[kLinkCorners] = {
+      "header word without valid", "bad marker with the reference BX ID", "trailer word without valid",
+      "tower words without valid", "header error then lost valid", "valid lost twice",
+      "lost valid and a failing trailer", "neighbouring lanes failing differently", "first and last lane failing",
+      "a lane failing differently in consecutive events", "no frame from header words without valid",
+      "no frame from valid words with a wrong marker", "BX ID vote turned by header words without valid",
+      "BX ID vote turned by valid words with a wrong marker", "header marker wrong in each single bit",
+      "trailer marker wrong in each single bit"};
+  return kNames[static_cast<int>(corner)];
+}
+
+// Called in the trailer slot, before the trailer decides
+void LinkModel::note_corners(const Traffic& traffic, uint64_t trailer) {
+  const auto count = [this](LinkCorner corner) { ++corners_[static_cast<int>(corner)]; };
+  std::vector<int> kind(kNPhi, 0);  // 0 none, 1 header, 2 lost valid, 3 trailer
+  for (int lane = 0; lane < kNPhi; ++lane) {
+    const zvj::LaneStatus& status = event_.in.lane[lane];
+    const uint32_t word = traffic.data(trailer, lane);
+    const bool valid = traffic.valid(trailer, lane);
+    const std::vector<uint8_t>& towers = tower_valid_[lane];
+    int drops = 0;
+    bool any_valid = false;
+    for (int eta = 0; eta < kNEta; ++eta) {
+      any_valid |= towers[eta] != 0;
+      if (!towers[eta] && (eta == 0 || towers[eta - 1])) ++drops;
+    }
+
+    switch (status.state) {
+      case zvj::LaneState::kHeaderError:
+        kind[lane] = 1;
+        if (header_valid_[lane] && drops > 0 && any_valid) count(LinkCorner::kHeaderThenLost);
+        break;
+      case zvj::LaneState::kLostValid:
+        kind[lane] = 2;
+        if (drops > 1) count(LinkCorner::kLostTwice);
+        if (!valid || (word >> 16) != kTrailerMarker || (word & 0xFFFF) != data_crc_[lane]) {
+          count(LinkCorner::kLostThenTrailer);
+        } else {
+          // The frame words were on the data throughout, the trailer CRC shows it
+          count(LinkCorner::kTowerWithoutValid);
+        }
+        break;
+      case zvj::LaneState::kLive: {
+        if (!valid && (word >> 16) == kTrailerMarker && (word & 0xFFFF) == crc_[lane])
+          count(LinkCorner::kTrailerWithoutValid);
+        const uint32_t wrong = (word >> 16) ^ kTrailerMarker;
+        if (valid && wrong && !(wrong & (wrong - 1))) {
+          trailer_marker_bits_ |= wrong;
+          corners_[static_cast<int>(LinkCorner::kTrailerMarkerBits)] = trailer_marker_bits_ == 0xFF;
+        }
+        if (!valid || (word >> 16) != kTrailerMarker || (word & 0xFFFF) != crc_[lane]) kind[lane] = 3;
+        break;
+      }
+      default:
+        break;
+    }
+  }
+
+  for (int lane = 0; lane < kNPhi; ++lane) {
+    const int next = kind[(lane + 1) % kNPhi];
+    if (kind[lane] && next && next != kind[lane]) {
+      count(LinkCorner::kNeighbours);
+      break;
+    }
+  }
+  if (kind[0] && kind[kNPhi - 1]) count(LinkCorner::kEdgeLanes);
+  if (!previous_.empty() && ((previous_evnum_ + 1) & 0xFFFFFF) == evnum_) {
+    for (int lane = 0; lane < kNPhi; ++lane) {
+      const zvj::LaneState before = previous_[lane].state;
+      if (kind[lane] && before != zvj::LaneState::kLive && before != zvj::LaneState::kDisabled) {
+        const int before_kind = before == zvj::LaneState::kHeaderError ? 1 : before == zvj::LaneState::kLostValid ? 2 : 3;
+        if (before_kind != kind[lane]) {
+          count(LinkCorner::kConsecutive);
+          break;
+        }
+      }
+    }
+  }
 }
 
 }  // namespace zvj_tb

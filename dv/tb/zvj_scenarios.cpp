@@ -393,6 +393,492 @@ class Scenario {
     }
   }
 
+  // LANE FAULT COMBINATIONS
+
+  void header_fault(LaneFault& fault) {
+    switch (uniform(rng_, 3)) {
+      case 0:
+        fault.header_marker_flip = static_cast<uint8_t>(1u << uniform(rng_, 8));
+        break;
+      case 1:
+        fault.bx_flip = static_cast<uint16_t>(1u << uniform(rng_, 12));
+        break;
+      default:
+        fault.silent = true;
+        break;
+    }
+  }
+
+  void lost_fault(LaneFault& fault) {
+    fault.drop_from = static_cast<int>(uniform(rng_, 1, kNEta));
+    fault.drop_count = uniform(rng_, 2) ? 0 : static_cast<int>(uniform(rng_, 1, 3));
+  }
+
+  void trailer_fault(LaneFault& fault) {
+    switch (uniform(rng_, 3)) {
+      case 0:
+        fault.crc_flip = static_cast<uint16_t>(uniform(rng_, 1, 0xFFFF));
+        break;
+      case 1:
+        fault.trailer_marker_flip = static_cast<uint8_t>(1u << uniform(rng_, 8));
+        break;
+      default:
+        fault.drop_from = kTrailerSlot;
+        fault.drop_count = 1;
+        break;
+    }
+  }
+
+  void fault_of_kind(int kind, LaneFault& fault) {
+    if (kind == 0) header_fault(fault);
+    else if (kind == 1) lost_fault(fault);
+    else trailer_fault(fault);
+  }
+
+  // Distinct lanes, none of them in the list already
+  std::vector<int> other_lanes(int count, std::vector<int> taken = {}) {
+    std::vector<int> lanes;
+    while (static_cast<int>(lanes.size()) < count) {
+      const int lane = random_lane();
+      if (std::find(taken.begin(), taken.end(), lane) != taken.end()) continue;
+      taken.push_back(lane);
+      lanes.push_back(lane);
+    }
+    return lanes;
+  }
+
+  // Events in turn with: frame words kept on the data where valid is low (in
+  // the header, a tower or the trailer slot), two faults on one lane, three
+  // neighbouring lanes failing in different ways, the first and last lane
+  // failing, one lane failing in two events in a row, and headers that need
+  // the lanes with valid low to open a frame or to move the BX ID vote.
+  void link_corners() {
+    const int repeat_lane = random_lane();
+    int repeat_kind = 0;
+    for (int event = 0; event < options_.events; ++event) {
+      FramePlan frame = plan(random_event());
+      switch (event % 8) {
+        case 0: {
+          const std::vector<int> lanes = other_lanes(4);
+          for (int k = 0; k < 2; ++k) {
+            frame.faults[lanes[k]].silent = true;
+            frame.faults[lanes[k]].keep_words = true;
+          }
+          LaneFault& tower = frame.faults[lanes[2]];
+          tower.drop_from = static_cast<int>(uniform(rng_, 1, kNEta));
+          tower.drop_count = static_cast<int>(uniform(rng_, 1, 3));
+          tower.keep_words = true;
+          LaneFault& trailer = frame.faults[lanes[3]];
+          trailer.drop_from = kTrailerSlot;
+          trailer.drop_count = 1;
+          trailer.keep_words = true;
+          break;
+        }
+        case 1: {
+          const std::vector<int> lanes = other_lanes(4);
+          LaneFault& header_lost = frame.faults[lanes[0]];
+          if (uniform(rng_, 2))
+            header_lost.header_marker_flip = static_cast<uint8_t>(1u << uniform(rng_, 8));
+          else
+            header_lost.bx_flip = static_cast<uint16_t>(1u << uniform(rng_, 12));
+          header_lost.drop_from = static_cast<int>(uniform(rng_, 1, kNEta));
+          header_lost.drop_count = 1;
+          LaneFault& header_trailer = frame.faults[lanes[1]];
+          header_trailer.bx_flip = static_cast<uint16_t>(uniform(rng_, 1, 0xFFF));
+          trailer_fault(header_trailer);
+          LaneFault& twice = frame.faults[lanes[2]];
+          twice.drop_from = static_cast<int>(uniform(rng_, 1, kNEta - 2));
+          twice.drop_count = 1;
+          twice.drop_again = static_cast<int>(uniform(rng_, twice.drop_from + 2, kNEta));
+          LaneFault& lost_trailer = frame.faults[lanes[3]];
+          lost_trailer.drop_from = static_cast<int>(uniform(rng_, 1, kNEta));
+          lost_trailer.drop_count = 1;
+          trailer_fault(lost_trailer);
+          break;
+        }
+        case 2: {
+          const int first = uniform(rng_, 3) ? random_lane() : kNPhi - 1 - static_cast<int>(uniform(rng_, 2));
+          std::array<int, 3> kinds = {0, 1, 2};
+          std::shuffle(kinds.begin(), kinds.end(), rng_);
+          for (int k = 0; k < 3; ++k) fault_of_kind(kinds[k], frame.faults[(first + k) % kNPhi]);
+          break;
+        }
+        case 3: {
+          const int kind = static_cast<int>(uniform(rng_, 3));
+          fault_of_kind(kind, frame.faults[0]);
+          fault_of_kind(uniform(rng_, 2) ? kind : (kind + 1) % 3, frame.faults[kNPhi - 1]);
+          break;
+        }
+        case 4:
+        case 5:
+          fault_of_kind(repeat_kind, frame.faults[repeat_lane]);
+          repeat_kind = (repeat_kind + 1 + static_cast<int>(uniform(rng_, 2))) % 3;
+          break;
+        case 6: {
+          // Exactly half the lanes show a valid header, the rest carry it
+          // with valid low or with a wrong marker, so no frame may open
+          const bool marker = (event / 8) % 2;
+          for (int lane = 0; lane < kNPhi; ++lane) {
+            if ((lane + event) % 2) continue;
+            if (marker) {
+              frame.faults[lane].header_marker_flip = static_cast<uint8_t>(1u << uniform(rng_, 8));
+            } else {
+              frame.faults[lane].silent = true;
+              frame.faults[lane].keep_words = true;
+            }
+          }
+          break;
+        }
+        default: {
+          // Seven valid lanes with the frame BX ID and six with one bit
+          // flipped win the vote only if the eleven lanes with valid low or
+          // a wrong marker and the flipped BX ID stay out of it
+          const bool marker = (event / 8) % 2;
+          const uint16_t flip = static_cast<uint16_t>(1u << uniform(rng_, 12));
+          std::vector<int> lanes(kNPhi);
+          std::iota(lanes.begin(), lanes.end(), 0);
+          std::shuffle(lanes.begin(), lanes.end(), rng_);
+          const int valid = kNPhi / 2 + 1;
+          const int majority = valid / 2 + 1;
+          for (int index = majority; index < kNPhi; ++index) {
+            LaneFault& fault = frame.faults[lanes[index]];
+            fault.bx_flip = flip;
+            if (index < valid) continue;
+            if (marker) {
+              fault.header_marker_flip = static_cast<uint8_t>(1u << uniform(rng_, 8));
+            } else {
+              fault.silent = true;
+              fault.keep_words = true;
+            }
+          }
+          break;
+        }
+      }
+      send(frame, event % 8 == 4 ? 0 : random_gap());
+    }
+  }
+
+  // CALIBRATION AND PILE-UP CORNERS
+
+  // Raw values that meet the rounding and clamp rules of one gain: the
+  // first rounding tie (r * g ending in exactly half an LSB), the first raw
+  // value reaching 511, the one below it, and the ends of the range
+  static std::vector<uint32_t> gain_raw_values(uint32_t gain) {
+    std::vector<uint32_t> values = {0, 1, 2, 127, 128, 255, 509, 510, 511};
+    for (uint32_t raw = 1; raw < zvj::kRawMax; ++raw) {
+      if ((raw * gain) % 1024 == 512) {
+        values.push_back(raw);
+        break;
+      }
+    }
+    for (uint32_t raw = 1; raw < zvj::kRawMax; ++raw) {
+      if ((raw * gain + 512) >> 10 >= zvj::kRawMax) {
+        values.push_back(raw);
+        values.push_back(raw - 1);
+        break;
+      }
+    }
+    return values;
+  }
+
+  // Gains at the ends of the field, around 1.0 and at the steps where the
+  // rounding tie moves, one per ring in a shuffled order
+  void load_corner_gains() {
+    std::vector<uint32_t> gains = {0x000, 0x001, 0x200, 0x3FF, 0x400, 0x401, 0x555, 0x600,
+                                   0x7FF, 0x800, 0x801, 0xAAA, 0xC00, 0xFFE, 0xFFF};
+    while (static_cast<int>(gains.size()) < kNEta) gains.push_back(uniform(rng_, 0, 0xFFF));
+    std::vector<uint32_t> em = gains, had = gains;
+    std::shuffle(em.begin(), em.end(), rng_);
+    std::shuffle(had.begin(), had.end(), rng_);
+
+    settle();
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
+    for (int eta = 0; eta < kNEta; ++eta) {
+      const uint32_t unused = static_cast<uint32_t>(rng_()) & 0xF000F000;
+      bench_.apb_write(bench_.cycle(), reg::kGain + 4 * eta, em[eta] | (had[eta] << 16) | unused);
+    }
+    for (int word = 0; word < 2 * kNPhi; ++word) {
+      uint32_t mask = 0;
+      for (int bit = 0; bit < 32; ++bit)
+        if (uniform(rng_, 6) == 0) mask |= 1u << bit;
+      if (32 * (word % 2) < kNEta) bench_.apb_write(bench_.cycle(), reg::kTowerMask + 4 * word, mask);
+    }
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
+    settle();
+  }
+
+  // Every tower of every ring takes one of the raw values of its ring's gain
+  zvj::EventIn gain_event(const zvj::Tables& tables) {
+    zvj::EventIn in = blank();
+    for (int eta = 0; eta < kNEta; ++eta) {
+      const std::vector<uint32_t> em = gain_raw_values(tables.gain_em[eta]);
+      const std::vector<uint32_t> had = gain_raw_values(tables.gain_had[eta]);
+      for (int phi = 0; phi < kNPhi; ++phi) {
+        const uint32_t em_raw = uniform(rng_, 3) ? em[uniform(rng_, static_cast<uint32_t>(em.size()))] : 0;
+        const uint32_t had_raw = uniform(rng_, 3) ? had[uniform(rng_, static_cast<uint32_t>(had.size()))] : 0;
+        zvj::set_tower(in, eta, phi, em_raw, had_raw, uniform(rng_, 8) == 0, uniform(rng_, 8) == 0);
+      }
+    }
+    return in;
+  }
+
+  // Rings of low towers under jets, each ring with every tower below the
+  // pile-up threshold, none below it, one below it or towers at it, as far
+  // as the threshold lies within the ring levels (at most 40). Raw 511 goes
+  // on masked towers only, so the event must not be saturated unless a gain
+  // saturates a live tower.
+  zvj::EventIn pileup_event(const zvj::Tables& tables, uint32_t threshold) {
+    static constexpr uint32_t kRingLevel = 40;
+    zvj::EventIn in = blank();
+    const auto raw_for = [](uint32_t target, uint32_t gain) -> uint32_t {
+      return gain ? std::min<uint32_t>(zvj::kRawMax - 1, (target * 1024 + gain / 2) / gain) : 0;
+    };
+    const bool low = threshold <= kRingLevel;
+    for (int eta = 0; eta < kNEta; ++eta) {
+      const uint32_t kind = low ? uniform(rng_, 4) : 0;
+      const int single = random_lane();
+      for (int phi = 0; phi < kNPhi; ++phi) {
+        uint32_t target = 0;
+        switch (kind) {
+          case 0:  // every tower below
+            target = uniform(rng_, 0, std::max<uint32_t>(std::min(threshold, kRingLevel), 1) - 1);
+            break;
+          case 1:  // none below
+            target = uniform(rng_, threshold, threshold + 10);
+            break;
+          case 2:  // one below
+            target = phi == single ? uniform(rng_, 0, threshold ? threshold - 1 : 0) : threshold + uniform(rng_, 0, 10);
+            break;
+          default:  // at the threshold or next to it
+            target = threshold + uniform(rng_, 0, 2) - std::min<uint32_t>(threshold, 1);
+            break;
+        }
+        zvj::set_tower(in, eta, phi, std::min<uint32_t>(raw_for(target, tables.gain_em[eta]), 120), 0);
+      }
+    }
+
+    // Jet seeds five apart in eta and six in phi, well above the rings
+    const int phi_start = random_lane();
+    for (int eta = 1; eta < kNEta; eta += 5)
+      for (int phi = 0; phi < kNPhi; phi += 6)
+        if (uniform(rng_, 3))
+          zvj::set_tower(in, eta, (phi_start + phi + eta) % kNPhi, 120, 120 - uniform(rng_, 0, 20));
+
+    // One ring in two events is filled with towers of 900 to 1010, for a
+    // rho near its largest value when the whole ring lies below the
+    // threshold. Nine towers in phi stand out, so the largest is the seed of
+    // a jet whose ET exceeds the subtraction.
+    if (uniform(rng_, 2)) {
+      const int eta = random_eta();
+      const int peak = random_lane();
+      for (int phi = 0; phi < kNPhi; ++phi) {
+        const int distance = std::min((phi - peak + kNPhi) % kNPhi, (peak - phi + kNPhi) % kNPhi);
+        const uint32_t level = distance == 0 ? 505 : distance <= 4 ? uniform(rng_, 490, 500) : uniform(rng_, 450, 480);
+        zvj::set_tower(in, eta, phi, raw_for(level, tables.gain_em[eta]), raw_for(level, tables.gain_had[eta]));
+      }
+    }
+
+    // Raw 511 on masked towers
+    for (int phi = 0; phi < kNPhi; ++phi)
+      for (int eta = 0; eta < kNEta; ++eta)
+        if (((tables.tower_mask[phi] >> eta) & 1) && uniform(rng_, 3) == 0)
+          zvj::set_tower(in, eta, phi, uniform(rng_, 2) ? zvj::kRawMax : 100, uniform(rng_, 2) ? zvj::kRawMax : 0);
+    return in;
+  }
+
+  // Gains and masks reloaded every eight events. Even events hold the raw
+  // values of each ring's gain, odd events test the pile-up estimate with a
+  // new PU_THRESHOLD (0, 1, the largest value or random), written inside the
+  // frame before them so that it applies from their header on.
+  void calib_corners() {
+    const uint32_t picks[] = {0, 1, 0x3FF, 0, 0x3FF};
+    uint32_t threshold = bench_.registers().thresholds().pu_threshold;
+    for (int event = 0; event < options_.events; ++event) {
+      if (event % 8 == 0) load_corner_gains();
+      const zvj::Tables tables = bench_.registers().tables();
+      const zvj::EventIn in = event % 2 ? pileup_event(tables, threshold) : gain_event(tables);
+      const uint64_t start = send(plan(in), random_gap());
+
+      uint32_t next = 8;
+      if (event % 2 == 0) {
+        const uint32_t pick = uniform(rng_, 8);
+        next = pick < 5 ? picks[pick] : uniform(rng_, 2, pick == 5 ? 20 : 400);
+      }
+      bench_.apb_write(start + 2, reg::kPuThreshold, next);
+      threshold = next;
+    }
+  }
+
+  // FRAME FIELDS AT THEIR LARGEST VALUES
+
+  // A 9 x 9 block of large unsaturated towers, so the jet sum, both cluster
+  // ET and the tau isolation pass their field limits without saturation. A
+  // saturated ring tower in some blocks takes the saturation paths instead.
+  void place_block(zvj::EventIn& in, int eta, int phi, bool saturated_ring) {
+    for (int d_eta = -4; d_eta <= 4; ++d_eta)
+      for (int d_phi = -4; d_phi <= 4; ++d_phi)
+        put_tower(in, eta + d_eta, phi + d_phi, uniform(rng_, 490, 505), uniform(rng_, 490, 505));
+    zvj::set_tower(in, eta, (phi + kNPhi) % kNPhi, 510, 510, true, true);
+    if (saturated_ring) {
+      const int d_eta = uniform(rng_, 2) ? 4 : -4;
+      build_saturated(in, eta + d_eta, phi + static_cast<int>(uniform(rng_, 0, 8)) - 4, uniform(rng_, 2));
+    }
+  }
+
+  void build_saturated(zvj::EventIn& in, int eta, int phi, bool em) {
+    if (inside(eta)) zvj::build_saturated(in, eta, (phi % kNPhi + kNPhi) % kNPhi, em, !em);
+  }
+
+  // Seeds on a grid five apart in eta and six in phi, more than every list
+  // holds, most with fine-grain bits set. Saturated seeds fill the jet list
+  // with saturated jets, ordered by position alone.
+  void place_seed_grid(zvj::EventIn& in, bool saturated) {
+    const int phi_start = random_lane();
+    for (int eta = 0; eta < kNEta; eta += 5) {
+      for (int phi = 0; phi + 6 <= kNPhi; phi += 6) {
+        const int at = (phi_start + phi) % kNPhi;
+        const bool fg_em = uniform(rng_, 4) != 0;
+        const bool fg_had = uniform(rng_, 4) != 0;
+        if (saturated)
+          zvj::set_tower(in, eta, at, zvj::kRawMax, uniform(rng_, 0, 100), fg_em, fg_had);
+        else
+          zvj::set_tower(in, eta, at, uniform(rng_, 40, 300), uniform(rng_, 40, 200), fg_em, fg_had);
+      }
+    }
+  }
+
+  // Events in turn with: a block of large towers, objects of every kind at
+  // the last eta and phi index, full lists of unsaturated and of saturated
+  // objects, every header flag at once, every lane in the header mask or
+  // in the trailer mask, and the reference BX ID 0xFFF. The isolation
+  // limits sit one below the clamped isolation, so an isolation that wraps
+  // instead of clamping changes the isolated bit.
+  void frame_extremes() {
+    settle();
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 0);
+    for (int index = 0; index < 128; ++index) {
+      bench_.apb_write(bench_.cycle(), reg::kEgIsoLut + 4 * index, zvj::kIsoMax - 1);
+      bench_.apb_write(bench_.cycle(), reg::kTauIsoLut + 4 * index, zvj::kIsoMax - 1);
+    }
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
+    settle();
+
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = event % 3 ? blank() : quiet_event();
+      FramePlan frame;
+      switch (event % 9) {
+        case 0:
+        case 1:
+          place_block(in, static_cast<int>(uniform(rng_, 4, kNEta - 5)), random_lane(), event % 9 == 1);
+          frame = plan(in);
+          break;
+        case 2:
+          zvj::set_tower(in, kNEta - 1, kNPhi - 1, uniform(rng_, 200, 400), uniform(rng_, 50, 100), true, true);
+          zvj::set_tower(in, kNEta - 2, kNPhi - 2, uniform(rng_, 1, 3), uniform(rng_, 1, 3));
+          frame = plan(in);
+          break;
+        case 3:
+        case 4:
+          place_seed_grid(in, event % 9 == 4);
+          frame = plan(in);
+          break;
+        case 5: {
+          // Half the lanes match the reference BX ID, which the tie in the
+          // flipped bit leaves at the frame BX ID, and of those some lose
+          // valid and some fail their trailer
+          zvj::build_saturated(in, random_eta(), random_lane(), true, true);
+          frame = plan(in);
+          std::vector<int> lanes(kNPhi);
+          std::iota(lanes.begin(), lanes.end(), 0);
+          std::shuffle(lanes.begin(), lanes.end(), rng_);
+          const uint32_t bx = uniform(rng_, 0, 0x7FF);
+          for (int index = 0; index < kNPhi; ++index) frame.faults[lanes[index]].bx = index < kNPhi / 2 ? bx | 0x800 : bx;
+          for (int index = kNPhi / 2; index < kNPhi / 2 + 3; ++index) lost_fault(frame.faults[lanes[index]]);
+          for (int index = kNPhi / 2 + 3; index < kNPhi / 2 + 6; ++index) trailer_fault(frame.faults[lanes[index]]);
+          break;
+        }
+        case 6:
+          frame = plan(in);
+          for (int lane = 0; lane < kNPhi; ++lane) {
+            frame.faults[lane].drop_from = static_cast<int>(uniform(rng_, 1, kNEta));
+            frame.faults[lane].drop_count = static_cast<int>(uniform(rng_, 0, 2));
+          }
+          break;
+        case 7:
+          frame = plan(in);
+          for (int lane = 0; lane < kNPhi; ++lane) trailer_fault(frame.faults[lane]);
+          break;
+        default:
+          place_block(in, static_cast<int>(uniform(rng_, 4, kNEta - 5)), random_lane(), false);
+          frame = plan(in);
+          for (int lane = 0; lane < kNPhi; ++lane) frame.faults[lane].bx = 0xFFF;
+          break;
+      }
+      send(frame, random_gap());
+    }
+  }
+
+  // SEED TIES AT THE EDGES
+
+  // A pair of seed towers, tied in EM, in ET or in both, across the phi seam
+  // (straight or diagonal) or side by side in eta, mostly on the first or
+  // last two eta columns, with ring towers below both seeds inside the 9 x 9
+  // window
+  void place_tie(zvj::EventIn& in, int eta, int phi) {
+    const uint32_t em = uniform(rng_, 20, 200);
+    const uint32_t had = uniform(rng_, 10, 150);
+    const uint32_t step = uniform(rng_, 1, 5);
+    uint32_t em_other = em, had_other = had;
+    switch (uniform(rng_, 3)) {
+      case 0:  // EM tied, ET not
+        had_other = uniform(rng_, 2) ? had + step : had - step;
+        break;
+      case 1:  // ET tied, EM not
+        em_other = em + step;
+        had_other = had - step;
+        break;
+      default:
+        break;
+    }
+    int eta_other = eta;
+    int phi_other = phi + 1;
+    switch (uniform(rng_, 3)) {
+      case 0:
+        break;
+      case 1:
+        eta_other = eta + (inside(eta + 1) ? 1 : -1);
+        break;
+      default:
+        eta_other = eta + (inside(eta + 1) ? 1 : -1);
+        phi_other = phi;
+        break;
+    }
+    for (int ring = 0; ring < 12; ++ring) {
+      const int d_eta = static_cast<int>(uniform(rng_, 0, 8)) - 4;
+      const int d_phi = static_cast<int>(uniform(rng_, 0, 8)) - 4;
+      put_tower(in, eta + d_eta, phi + d_phi, uniform(rng_, 0, 3), uniform(rng_, 0, 4));
+    }
+    put_tower(in, eta, phi, em, had);
+    put_tower(in, eta_other, phi_other, em_other, had_other);
+  }
+
+  // Two ties per event, one near each eta edge (or anywhere in one event
+  // in four), the first across the phi seam
+  void seed_ties() {
+    for (int event = 0; event < options_.events; ++event) {
+      zvj::EventIn in = event % 3 ? blank() : quiet_event();
+      const int half = kNPhi / 2;
+      for (int tie = 0; tie < 2; ++tie) {
+        int eta = static_cast<int>(uniform(rng_, 0, 1));
+        if (tie) eta = kNEta - 1 - eta;
+        if (event % 4 == 3) eta = random_eta();
+        const int phi = tie ? static_cast<int>(uniform(rng_, 2, half - 3)) + half / 2 : kNPhi - 1;
+        place_tie(in, eta, phi);
+      }
+      send(plan(in), random_gap());
+    }
+  }
+
   // One LANE_ENABLE word per event, written with ENABLE set. Two writes in
   // three complete from two cycles before to two cycles after the header
   // slot, the rest at a random slot. The lanes turned off are mostly faulty
@@ -434,6 +920,43 @@ class Scenario {
       send(frame, event % 64 == 63 ? random_gap() : 0);
       if (event % 1024 == 1023) bench_.run_to(cursor_);
     }
+  }
+
+  // The counters of counter_saturation taken past saturation, then a
+  // CNT_CLEAR completing in the cycle that makes the increments of one more
+  // faulty frame, which it must drop, and a few faulty frames counted again
+  // from zero.
+  void counter_clear() {
+    const int dead = random_lane();
+    const int broken = (dead + 1) % kNPhi;
+    const auto faulty = [&] {
+      FramePlan frame = plan(blank());
+      frame.faults[dead].silent = true;
+      frame.faults[broken].crc_flip = 0x0100;
+      return frame;
+    };
+    for (int event = 0; event < options_.events; ++event) {
+      send(faulty(), event % 64 == 63 ? random_gap() : 0);
+      if (event % 1024 == 1023) bench_.run_to(cursor_);
+    }
+    settle();
+    bench_.audit();
+    cursor_ = std::max(cursor_, bench_.cycle());
+
+    // The trailer error increment is made at the end of the clear cycle
+    const uint64_t start = send(faulty(), 8);
+    const uint64_t update = start + kTrailerSlot + static_cast<uint64_t>(count_delay(CountFamily::kTrailerErrors)) - 1;
+    bench_.apb_write(update - 1, reg::kCtrl, 3);
+    bench_.apb_read(update + 1, reg::kHdrErrCount + 4 * static_cast<uint32_t>(dead));
+    bench_.apb_read(update + 1, reg::kTrlErrCount + 4 * static_cast<uint32_t>(broken));
+    settle();
+    bench_.audit();
+    cursor_ = std::max(cursor_, bench_.cycle());
+
+    for (int event = 0; event < 3; ++event) send(faulty(), random_gap());
+    settle();
+    bench_.audit();
+    cursor_ = std::max(cursor_, bench_.cycle());
   }
 
   // L1As well after their frames left, on events past the first eight and
@@ -2173,7 +2696,12 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"bx_mismatch", [&] { scenario.bx_mismatch(); }},
       {"bx_split", [&] { scenario.bx_split(); }},
       {"link_chaos", [&] { scenario.link_chaos(); }},
+      {"link_corners", [&] { scenario.link_corners(); }},
+      {"calib_corners", [&] { scenario.calib_corners(); }},
+      {"frame_extremes", [&] { scenario.frame_extremes(); }},
+      {"seed_ties", [&] { scenario.seed_ties(); }},
       {"counter_saturation", [&] { scenario.counter_saturation(); }},
+      {"counter_clear", [&] { scenario.counter_clear(); }},
       {"l1a_readout", [&] { scenario.l1a_readout(); }},
       {"gaps", [&] { scenario.gaps(); }},
       {"thresholds", [&] { scenario.thresholds(); }},

@@ -71,7 +71,10 @@ Checks and reports:
                            outcomes in every entry of both isolation tables,
                            and in every eta bin at ET 256 to 1022, by the
                            entry the model judged each cluster by),
-                           table_boundaries (for every
+                           link_corners, calib_corners, frame_extremes,
+                           seed_ties (every corner that the scenario of
+                           that name aims at, listed in the verification
+                           notes), table_boundaries (for every
                            table, 4 writes completing one cycle before, in
                            and one cycle after the first cycle seen by their
                            column or cluster, each changing its result) or

@@ -83,8 +83,12 @@ struct LaneFault {
   int delay = 0;              // cycles late
   int drop_from = -1;         // first slot with valid low
   int drop_count = 0;         // slots with valid low, 0 for the rest of the frame
+  int drop_again = -1;        // one more slot with valid low
+  bool keep_words = false;    // frame words stay on the data in slots with valid low
   bool bad_header_marker = false;
   bool bad_trailer_marker = false;
+  uint8_t header_marker_flip = 0;   // XOR on the header marker
+  uint8_t trailer_marker_flip = 0;  // XOR on the trailer marker
   uint16_t crc_flip = 0;
   uint16_t bx_flip = 0;        // XOR on the frame BX ID
   std::optional<uint32_t> bx;  // header BX ID in place of the frame BX ID
@@ -448,20 +452,53 @@ struct LinkEvent {
   std::optional<uint64_t> crossing;  // none when no frame was placed at the open cycle
 };
 
+// Lane fault combinations seen at the inputs of closed frames, and header
+// words at the inputs that must not open a frame
+enum class LinkCorner {
+  kHeaderWithoutValid,    // header word with the reference BX ID, valid low
+  kBadMarkerMatchingBx,   // wrong marker, reference BX ID
+  kTrailerWithoutValid,   // good trailer word on a live lane, valid low
+  kTowerWithoutValid,     // lost valid while the frame words stay on the data
+  kHeaderThenLost,        // header error, then valid low in a tower slot
+  kLostTwice,             // valid low, high again, low again in tower slots
+  kLostThenTrailer,       // lost valid and a failing trailer
+  kNeighbours,            // adjacent lanes failing in different ways
+  kEdgeLanes,             // the first and the last lane failing
+  kConsecutive,           // a lane failing in two events in a row, in different ways
+  kNoOpenWithoutValid,    // majority of header words only counting those with valid low
+  kNoOpenWrongMarker,     // majority of valid words only counting those with a marker one bit off
+  kVoteWithoutValid,      // reference BX ID that the header words with valid low would turn
+  kVoteWrongMarker,       // reference BX ID that the valid words with a marker one bit off would turn
+  kHeaderMarkerBits,      // header markers with each single bit wrong
+  kTrailerMarkerBits,     // trailer markers with each single bit wrong, on live lanes
+};
+constexpr int kLinkCorners = 16;
+const char* link_corner_name(LinkCorner corner);
+
 class LinkModel {
  public:
-  void reset() { open_ = false; evnum_ = 0; }
+  void reset() { open_ = false; evnum_ = 0; previous_.clear(); }
   bool open() const { return open_; }
 
   // One cycle, before the edge that ends it. Returns true when a frame closes.
   bool step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegModel& regs, LinkEvent& closed);
+  const std::array<uint64_t, kLinkCorners>& corners() const { return corners_; }
 
  private:
+  void note_corners(const Traffic& traffic, uint64_t trailer);
+
   bool open_ = false;
   int slot_ = 0;
   uint32_t evnum_ = 0;
   LinkEvent event_;
   std::vector<uint16_t> crc_;
+  std::vector<uint16_t> data_crc_;                    // over the data words, valid or not
+  std::vector<uint8_t> header_valid_;                 // [lane]
+  std::vector<std::vector<uint8_t>> tower_valid_;     // [lane][eta]
+  std::vector<zvj::LaneStatus> previous_;             // lanes of the event before
+  uint32_t previous_evnum_ = 0;
+  std::array<uint64_t, kLinkCorners> corners_{};
+  uint32_t header_marker_bits_ = 0, trailer_marker_bits_ = 0;  // single wrong bits seen
 };
 
 // FRAME CHECKS
