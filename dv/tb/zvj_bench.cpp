@@ -1147,6 +1147,12 @@ const std::vector<std::string> kTieCorners = {
     "e/gamma cluster on an eta edge with isolation energy",
     "tau cluster on an eta edge with isolation energy"};
 
+const std::vector<std::string> kEdgeCorners = {
+    "e/gamma at an ET bin edge, decided otherwise by the next ET bin",
+    "tau at an ET bin edge, decided otherwise by the next ET bin",
+    "e/gamma at an eta bin edge, decided otherwise by the next eta bin",
+    "tau at an eta bin edge, decided otherwise by the next eta bin"};
+
 }  // namespace
 
 // Pile-up corners count only for rings under a sent unsaturated jet, whose
@@ -1280,6 +1286,24 @@ void Bench::tally_corners(const Expected& entry) {
                       : "e/gamma seed tied in EM with a later neighbour in eta");
         }
       }
+      // Isolation table index at its bin edges, where the neighbouring
+      // entry would give the other outcome
+      const auto& lut = kind ? in.tables(cluster.eta).tau_iso_lut : in.tables(cluster.eta).eg_iso_lut;
+      const auto flips = [&](int eta_bin, int et_bin) {
+        return eta_bin >= 0 && eta_bin < 8 && et_bin >= 0 && et_bin < 16 &&
+               (cluster.isolation <= lut[eta_bin][et_bin]) != cluster.iso;
+      };
+      const int step = cluster.et % 16 == 0 ? -1 : cluster.et % 16 == 15 ? 1 : 0;
+      if (cluster.et < 256 && step && flips(cluster.eta_bin, cluster.et_bin + step))
+        note(kind ? "tau at an ET bin edge, decided otherwise by the next ET bin"
+                  : "e/gamma at an ET bin edge, decided otherwise by the next ET bin");
+      const int first = (cluster.eta_bin * kNEta + 7) / 8;
+      const int last = ((cluster.eta_bin + 1) * kNEta + 7) / 8 - 1;
+      const int eta_step = cluster.eta == first ? -1 : cluster.eta == last ? 1 : 0;
+      if (eta_step && flips(cluster.eta_bin + eta_step, cluster.et_bin))
+        note(kind ? "tau at an eta bin edge, decided otherwise by the next eta bin"
+                  : "e/gamma at an eta bin edge, decided otherwise by the next eta bin");
+
       if (edge && cluster.isolation > 0 && cluster.isolation < zvj::kIsoMax)
         note(kind ? "tau cluster on an eta edge with isolation energy" : "e/gamma cluster on an eta edge with isolation energy");
       if (kind) {
@@ -1314,6 +1338,7 @@ void Bench::report_corners() {
   const bool calib = std::find(required_.begin(), required_.end(), "calib_corners") != required_.end();
   const bool frame = std::find(required_.begin(), required_.end(), "frame_extremes") != required_.end();
   const bool ties = std::find(required_.begin(), required_.end(), "seed_ties") != required_.end();
+  const bool edges = std::find(required_.begin(), required_.end(), "isolation_edges") != required_.end();
 
   const std::array<uint64_t, kLinkCorners>& link_counts = link_.corners();
   for (int corner = 0; corner < kLinkCorners; ++corner) {
@@ -1322,9 +1347,15 @@ void Bench::report_corners() {
       std::printf("zvj_sim: link corner: %s: %llu\n", name, static_cast<unsigned long long>(link_counts[corner]));
     if (link && link_counts[corner] == 0) fail_interface(std::string("the run never reached the link corner: ") + name);
   }
-  for (const auto* family : {&kCalibCorners, &kFrameCorners, &kTieCorners}) {
-    const bool required = family == &kCalibCorners ? calib : family == &kFrameCorners ? frame : ties;
-    const char* title = family == &kCalibCorners ? "calibration" : family == &kFrameCorners ? "frame" : "seed tie";
+  for (const auto* family : {&kCalibCorners, &kFrameCorners, &kTieCorners, &kEdgeCorners}) {
+    const bool required = family == &kCalibCorners   ? calib
+                          : family == &kFrameCorners ? frame
+                          : family == &kTieCorners   ? ties
+                                                     : edges;
+    const char* title = family == &kCalibCorners   ? "calibration"
+                        : family == &kFrameCorners ? "frame"
+                        : family == &kTieCorners   ? "seed tie"
+                                                   : "isolation edge";
     for (const std::string& name : *family) {
       const auto found = corners_.find(name);
       const uint64_t count = found == corners_.end() ? 0 : found->second;
@@ -1610,7 +1641,7 @@ int Bench::finish() {
     if (name == "isolation" || name == "isolation_split" || name == "isolation_share" ||
         name == "isolation_entries" || name == "races" || name == "bit_races" || name == "table_boundaries" ||
         name == "reset_offsets" || name == "link_corners" || name == "calib_corners" || name == "frame_extremes" ||
-        name == "seed_ties")
+        name == "seed_ties" || name == "isolation_edges")
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())

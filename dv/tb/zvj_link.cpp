@@ -204,6 +204,9 @@ bool LinkModel::step(uint64_t cycle, bool rst_n, const Traffic& traffic, RegMode
       }
     }
     event_.in.bx_split = 2 * matching <= enabled;
+    if (2 * matching == enabled) ++corners_[static_cast<int>(LinkCorner::kSplitAtHalf)];
+    if (2 * matching == enabled + 2 || 2 * matching == enabled + 1)
+      ++corners_[static_cast<int>(LinkCorner::kOneAboveHalf)];
 
     regs.count_open();
     open_ = true;
@@ -266,7 +269,8 @@ const char* link_corner_name(LinkCorner corner) {
       "a lane failing differently in consecutive events", "no frame from header words without valid",
       "no frame from valid words with a wrong marker", "BX ID vote turned by header words without valid",
       "BX ID vote turned by valid words with a wrong marker", "header marker wrong in each single bit",
-      "trailer marker wrong in each single bit"};
+      "trailer marker wrong in each single bit", "BX_SPLIT with exactly half the lanes matching",
+      "no BX_SPLIT with one lane more than half matching"};
   return kNames[static_cast<int>(corner)];
 }
 

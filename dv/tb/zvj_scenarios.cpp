@@ -450,14 +450,16 @@ class Scenario {
   // Events in turn with: frame words kept on the data where valid is low (in
   // the header, a tower or the trailer slot), two faults on one lane, three
   // neighbouring lanes failing in different ways, the first and last lane
-  // failing, one lane failing in two events in a row, and headers that need
-  // the lanes with valid low to open a frame or to move the BX ID vote.
+  // failing, one lane failing in two events in a row, headers that need the
+  // lanes with valid low or a wrong marker to open a frame or to move the
+  // BX ID vote, and exactly half or one more than half of the lanes matching
+  // the reference BX ID.
   void link_corners() {
     const int repeat_lane = random_lane();
     int repeat_kind = 0;
     for (int event = 0; event < options_.events; ++event) {
       FramePlan frame = plan(random_event());
-      switch (event % 8) {
+      switch (event % 9) {
         case 0: {
           const std::vector<int> lanes = other_lanes(4);
           for (int k = 0; k < 2; ++k) {
@@ -517,7 +519,7 @@ class Scenario {
         case 6: {
           // Exactly half the lanes show a valid header, the rest carry it
           // with valid low or with a wrong marker, so no frame may open
-          const bool marker = (event / 8) % 2;
+          const bool marker = (event / 9) % 2;
           for (int lane = 0; lane < kNPhi; ++lane) {
             if ((lane + event) % 2) continue;
             if (marker) {
@@ -529,11 +531,22 @@ class Scenario {
           }
           break;
         }
+        case 8: {
+          // Half the lanes, or one lane less, with a BX ID bit flipped, so
+          // exactly half or one more than half match the reference
+          std::vector<int> lanes(kNPhi);
+          std::iota(lanes.begin(), lanes.end(), 0);
+          std::shuffle(lanes.begin(), lanes.end(), rng_);
+          const uint16_t flip = static_cast<uint16_t>(1u << uniform(rng_, 12));
+          const int flipped = kNPhi / 2 - (event / 9) % 2;
+          for (int index = 0; index < flipped; ++index) frame.faults[lanes[index]].bx_flip = flip;
+          break;
+        }
         default: {
           // Seven valid lanes with the frame BX ID and six with one bit
           // flipped win the vote only if the eleven lanes with valid low or
           // a wrong marker and the flipped BX ID stay out of it
-          const bool marker = (event / 8) % 2;
+          const bool marker = (event / 9) % 2;
           const uint16_t flip = static_cast<uint16_t>(1u << uniform(rng_, 12));
           std::vector<int> lanes(kNPhi);
           std::iota(lanes.begin(), lanes.end(), 0);
@@ -554,7 +567,7 @@ class Scenario {
           break;
         }
       }
-      send(frame, event % 8 == 4 ? 0 : random_gap());
+      send(frame, event % 9 == 4 ? 0 : random_gap());
     }
   }
 
@@ -2098,9 +2111,14 @@ class Scenario {
           low = 256;
           high = zvj::kClusterEtMax - 1;
         }
-        const uint32_t tau_et = uniform(rng_, std::max(low, kEntryTauSeed), high);
-        const uint32_t eg_et =
+        uint32_t tau_et = uniform(rng_, std::max(low, kEntryTauSeed), high);
+        uint32_t eg_et =
             uniform(rng_, std::max({low, kEntryEgSeed, tau_et > kEntryHadMax ? tau_et - kEntryHadMax : 0u}), tau_et);
+        if (entry_edges_ && !deposit.clamped) {
+          // Both clusters on the first or last ET of their bin
+          tau_et = uniform(rng_, 2) || low < kEntryTauSeed ? high : low;
+          eg_et = uniform(rng_, 2) && low >= kEntryEgSeed ? low : tau_et;
+        }
         place_entry_core(in, eta, phi, eg_et, tau_et - eg_et);
         fill_ring(in, eta, phi, eg_ring, eg_target);
         fill_ring(in, eta, phi, outer_ring, tau_target - eg_target);
@@ -2140,6 +2158,13 @@ class Scenario {
     }
     std::cout << "zvj_sim: isolation entries: " << placed << " deposits in " << bands << " phi bands of " << spacing
               << ", " << refused << " with no room for their isolation\n";
+  }
+
+  // As isolation_entries, with every cluster below ET 256 on the first or
+  // last ET of its bin
+  void isolation_edges() {
+    entry_edges_ = true;
+    isolation_entries();
   }
 
   void gaps() {
@@ -2675,6 +2700,7 @@ class Scenario {
   uint32_t bx_ = 0;             // of the last frame sent
   std::array<std::array<uint64_t, kRaceClasses>, kRaceKeys> race_planned_{};  // reads aimed per race class
   std::vector<size_t> race_accepted_;  // frames matched by L1As of counter_race, in order
+  bool entry_edges_ = false;           // isolation_entries clusters at the ET bin edges
   RingOffsets eg_ring_;
   RingOffsets tau_ring_;
 };
@@ -2727,6 +2753,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"met_symmetric", [&] { scenario.met_symmetric(); }},
       {"isolation", [&] { scenario.isolation(); }},
       {"isolation_entries", [&] { scenario.isolation_entries(); }},
+      {"isolation_edges", [&] { scenario.isolation_edges(); }},
   };
   const auto found = kScenarios.find(options.scenario);
   if (found == kScenarios.end()) {

@@ -72,12 +72,13 @@ Checks and reports:
                            and in every eta bin at ET 256 to 1022, by the
                            entry the model judged each cluster by),
                            link_corners, calib_corners, frame_extremes,
-                           seed_ties (every corner that the scenario of
-                           that name aims at, listed in the verification
-                           notes), table_boundaries (for every
-                           table, 4 writes completing one cycle before, in
-                           and one cycle after the first cycle seen by their
-                           column or cluster, each changing its result) or
+                           seed_ties, isolation_edges (every corner that
+                           the scenario of that name aims at, listed in
+                           the verification notes), table_boundaries
+                           (for every table, 4 writes completing one cycle
+                           before, in and one cycle after the first cycle
+                           seen by their column or cluster, each changing
+                           its result) or
                            reset_offsets (a reset at every cycle from the
                            header slot of a frame to its last beat, each
                            followed by a frame opening in the first cycle

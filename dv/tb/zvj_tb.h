@@ -471,8 +471,10 @@ enum class LinkCorner {
   kVoteWrongMarker,       // reference BX ID that the valid words with a marker one bit off would turn
   kHeaderMarkerBits,      // header markers with each single bit wrong
   kTrailerMarkerBits,     // trailer markers with each single bit wrong, on live lanes
+  kSplitAtHalf,           // exactly half the enabled lanes match the reference
+  kOneAboveHalf,          // one lane more than half matches
 };
-constexpr int kLinkCorners = 16;
+constexpr int kLinkCorners = 18;
 const char* link_corner_name(LinkCorner corner);
 
 class LinkModel {
