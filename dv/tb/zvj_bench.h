@@ -288,6 +288,11 @@ class Bench {
   std::array<std::array<EntryOutcomes, 8>, 2> clamped_{};    // ET 256 to 1022, by eta bin
   void report_isolation_entries();
 
+  // CORNERS of links, calibration, pile-up and frame fields reached by sent objects
+  void tally_limits(const Expected& entry);
+  void report_limits();
+  std::map<std::string, uint64_t> limits_;
+
   // TABLE WRITES AT A BOUNDARY
   struct TableAim {
     uint32_t address;
