@@ -258,7 +258,8 @@ the node's crossings.
        ``readout_duplicates_small``, ``readout_too_old``,
        ``readout_too_old_small``, ``readout_beyond_ring``,
        ``readout_beyond_ring_small``, ``l1a_latency_500``,
-       ``gatesim_stimulus_small``
+       ``gatesim_stimulus_small``, ``daq_toggle_small``,
+       ``daq_held_ends_small``
    * - ``expiry``
      - Frames, then a pause longer than the ring age of 8,448 cycles. L1As
        for the last 20 frames fall 12 or 40 cycles before or after the age
@@ -270,6 +271,47 @@ the node's crossings.
        in the last cycle of the ring age or the cycle after it. The four
        combinations alternate over the frames.
      - ``readout_expiry_edges_small``, ``readout_expiry_edges``
+   * - ``expiry_long``
+     - 24 frames on the node's crossings, then a pause of more than 2^17
+       cycles. L1As for those frames fall at ages of 2^14 to 2^17 cycles
+       plus 0 to 8,448, where slot ages kept modulo a power of two would
+       make the slots live again. The rest of the frames follow, each with
+       an L1A up to 200 cycles after its last beat.
+     - ``readout_expiry_long_small``
+   * - ``expiry_live``
+     - Frames 66 to 118 cycles apart, so slots expire while the ring is
+       still written. Each frame gets an L1A in the last cycle of its ring
+       age or the cycle after it, and one in four an earlier one as well,
+       which makes the later L1A a duplicate or finds the slot expired.
+       Every other frame is placed so that one of its beats on ``o_gt``
+       falls in the cycle of the next such L1A still ahead.
+     - ``readout_expiry_live_small``
+   * - ``ring_edges``
+     - Frames on every crossing of the node, each with one L1A in the cycle
+       of a ring boundary or the cycle after it. The last beat of a frame is
+       the boundary for that frame and for the frame 120 older, which then
+       enters the refused window. The first beat is the boundary for the
+       frame 128 older, whose slot it rewrites. The six kinds take turns,
+       with a turn of their own for frames whose refused window holds slot
+       0. An L1A in the last cycle before the refused window takes its frame
+       is skipped when that frame was accepted, so it must match.
+       L1A_MATCHED, L1A_UNMATCHED and L1A_TOO_OLD are read after every L1A.
+       At least 384 frames are sent, so the ring wraps three times.
+     - ``ring_edges_small``
+   * - ``busy_sweep``
+     - Frames on the node's crossings with L1As from the upstream model.
+       BUSY_THRESHOLD is written every 200 to 500 cycles, taking every
+       value from 0 to 15 in shuffled rounds, and STATUS and BUSY_CYCLES
+       are read after each write. In one case in three a value of 12 or
+       more, which keeps ``o_busy`` high, is followed by a one-cycle reset,
+       and the value is written again in the first cycle after it.
+     - ``busy_sweep_small``
+   * - ``reset_words``
+     - Frames on the node's crossings with L1As from the upstream model.
+       ``--events`` one- and two-cycle resets, each in a cycle with the word
+       of a record on the DAQ port that resets have met least often so far,
+       and 300 to 500 cycles apart.
+     - ``reset_words_small``
    * - ``orbit_wrap``
      - Frames across the end of an orbit, with the wrap in the middle of the
        run. The last frame of the orbit and the first of the next get an L1A
@@ -374,6 +416,25 @@ given more than once, and an unknown name fails the run.
    * - ``hidden``
      - L1As meet an older slot hidden by a newer frame with their BX ID, also
        in the cycle before the hiding and in its first cycle
+   * - ``ring_edges``
+     - L1As of each kind of the ``ring_edges`` scenario fall at least 4
+       times in the cycle of their boundary and 4 times in the cycle after
+       it, and once each where the refused window holds slot 0. Slots are
+       counted as frames written since reset modulo 128.
+   * - ``expiry_live``
+     - at least 20 L1As fall in the last cycle of their frame's ring age and
+       20 in the cycle after it, 3 of each in a cycle with a frame beat on
+       ``o_gt``
+   * - ``busy_thresholds``
+     - for every BUSY_THRESHOLD value, ``o_busy`` is high in a cycle that
+       follows a free count equal to the threshold (12 for thresholds above
+       12), and for values up to 11 low after a free count one above it
+   * - ``reset_words``
+     - a reset starts in a cycle with each of the 21 record words on the
+       DAQ port, once with TREADY low and once with it high
+   * - ``held_ends``
+     - at least 20 records have word 0 held by TREADY low, and 20 their last
+       word
    * - ``freed_entry``
      - an L1A is matched in the cycle in which the last word of a record is
        accepted, with every derandomizer entry taken before it, so the match
@@ -446,6 +507,12 @@ sends L1As for the crossings of every node, not only this one.
      - probability that TREADY is low in a cycle
    * - ``--daq-stall-burst``
      - TREADY low for bursts of this many cycles
+   * - ``--daq-pattern toggle``
+     - TREADY high in every other cycle, in place of ``--daq-stall``
+   * - ``--daq-pattern ends``
+     - TREADY low when the first or the last word of a record comes up, for
+       1 to 3 cycles or, in half the records, 4 to 200 cycles, and high
+       otherwise
 
 L1As that a scenario schedules itself keep their cycles, and the upstream
 sends none within a crossing of them. When the busy reaction is no longer

@@ -41,8 +41,6 @@ constexpr int kMaxReports = 5;
 constexpr int kApbReadWait = 2;  // wait states of every read
 constexpr int kApbWriteWait = 0;
 constexpr int kDrainCycles = kLatencyLimit + 16;
-constexpr uint64_t kRingSlots = 128;
-constexpr uint64_t kRingRefused = 8;
 constexpr uint64_t kMatchCycles = 2;
 constexpr uint64_t kRecordStart = 24;  // cycles from match or previous record to the first word
 constexpr size_t kRecentL1as = 16;
@@ -219,6 +217,12 @@ void Bench::tick() {
   dut_->i_clk = 0;
   dut_->eval();
 
+  // A reset cuts the record word on the port at its first edge
+  if (!rst_n && !was_reset_) {
+    const int word = record_word_shown();
+    if (word >= 0) ++reset_words_[word][ready];
+  }
+
   // Outputs of this cycle, then the models up to the closing edge
   monitor(rst_n);
   monitor_daq(rst_n, ready);
@@ -270,6 +274,8 @@ void Bench::tick() {
     l1a_since_reset_ = 0;
     record_word_ = 0;
     daq_stalled_ = false;
+    first_held_ = false;
+    last_held_ = false;
   }
 
   // Missing frames
@@ -674,6 +680,19 @@ bool Bench::daq_ready() {
     }
     if (cycle_ < burst_end_) return false;
   }
+  if (options_.daq_pattern == "toggle") return cycle_ % 2 != 0;
+  if (options_.daq_pattern == "ends") {
+    // TREADY low for a few cycles or a long stretch when the first or last
+    // word of a record comes up, high otherwise
+    const int word = record_word_shown();
+    const uint64_t key = records_done_ * kRecordWords + static_cast<uint64_t>(word);
+    if ((word == 0 || word == kRecordWords - 1) && key != sink_hold_key_) {
+      sink_hold_key_ = key;
+      const uint32_t hold = uniform(sink_rng_, 2) ? uniform(sink_rng_, 1, 3) : uniform(sink_rng_, 4, 200);
+      sink_hold_until_ = cycle_ + hold;
+    }
+    return cycle_ >= sink_hold_until_;
+  }
   if (options_.daq_stall >= 0) return unit_draw(sink_rng_) >= options_.daq_stall;
   return uniform(daq_rng_, 100) < static_cast<uint32_t>(ready_percent_);
 }
@@ -830,6 +849,7 @@ void Bench::accept_l1a(uint32_t bx) {
   }
 
   note_hidden(bx, now);
+  note_ring_edge(bx, now);
 
   // By crossing
   const bool judged = !relabeled(bx);
@@ -908,6 +928,10 @@ bool Bench::follow_busy(bool rst_n) {
     if (!upstream_busy_) crossings_since_busy_ = 0;
   }
   const bool busy_now = rst_n && busy_expected_;
+  if (rst_n && busy_judged_ && (dut_->o_busy != 0) == busy_expected_) {
+    if (busy_expected_ && busy_free_ == std::min(busy_limit_, kDerandomizerEntries)) ++busy_edges_[busy_limit_][0];
+    if (!busy_expected_ && busy_free_ == busy_limit_ + 1) ++busy_edges_[busy_limit_][1];
+  }
   if (busy_now) {
     ++busy_cycles_;
     regs_.count_readout(RegModel::kBusyCycles);
@@ -921,6 +945,9 @@ bool Bench::follow_busy(bool rst_n) {
 
   const uint32_t free = kDerandomizerEntries - static_cast<uint32_t>(records_.size());
   busy_expected_ = rst_n && free <= regs_.busy_threshold();
+  busy_judged_ = rst_n;
+  busy_limit_ = regs_.busy_threshold();
+  busy_free_ = free;
   return busy_now;
 }
 
@@ -937,6 +964,8 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
     fail_interface("DAQ word changes while TREADY is low");
   if (!valid && record_word_ > 0 && !daq_stalled_) fail_interface("o_daq_tvalid drops inside a record");
   daq_stalled_ = valid && !ready;
+  if (daq_stalled_ && record_word_ == 0) first_held_ = true;
+  if (daq_stalled_ && record_word_ == kRecordWords - 1) last_held_ = true;
   daq_held_data_ = data;
   daq_held_last_ = last;
 
@@ -961,16 +990,21 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
   if (!valid || !ready) return;
 
   const Record& record = records_.front();
-  if (data != record[record_word_] || last != (record_word_ == 20)) {
+  if (data != record[record_word_] || last != (record_word_ == kRecordWords - 1)) {
     char text[160];
     std::snprintf(text, sizeof text, "DAQ record of event %llu word %d: expected 0x%016llx%s, seen 0x%016llx%s",
                   static_cast<unsigned long long>(record[0] & 0xFFFFFF), record_word_,
-                  static_cast<unsigned long long>(record[record_word_]), record_word_ == 20 ? " last" : "",
+                  static_cast<unsigned long long>(record[record_word_]), record_word_ == kRecordWords - 1 ? " last" : "",
                   static_cast<unsigned long long>(data), last ? " last" : "");
     fail_interface(text);
   }
-  if (++record_word_ == 21) {
+  if (++record_word_ == kRecordWords) {
     if (records_.size() == kDerandomizerEntries) record_freed_ = cycle_;
+    ++records_done_;
+    first_holds_ += first_held_;
+    last_holds_ += last_held_;
+    first_held_ = false;
+    last_held_ = false;
     records_.pop_front();
     record_matches_.pop_front();
     record_end_ = cycle_;
@@ -979,6 +1013,125 @@ void Bench::monitor_daq(bool rst_n, bool ready) {
     record_word_ = 0;
     regs_.count_readout(RegModel::kRecordsSent);
   }
+}
+
+int Bench::record_word_shown() const {
+  return dut_->o_daq_tvalid && !records_.empty() && record_word_ < kRecordWords ? record_word_ : -1;
+}
+
+// The frame asked for is the newest one written with the BX ID. A boundary
+// counts at the ring wrap when the refused window after it holds slot 0,
+// taking slot numbers as frames written since reset modulo the ring size.
+void Bench::note_ring_edge(uint32_t bx, uint64_t now) {
+  const RingFrame* target = nullptr;
+  for (auto entry = ring_.rbegin(); entry != ring_.rend() && !target; ++entry)
+    if (entry->bx == bx) target = &*entry;
+  if (!target) return;
+
+  if (now >= target->last_beat + kRingAge && now <= target->last_beat + kRingAge + 1) {
+    const bool beat = beat_ >= 0 || (!ring_.empty() && ring_.back().last_beat == now);
+    ++expiry_edges_[now - target->last_beat - kRingAge][beat];
+  }
+
+  RingEdge edge;
+  uint64_t boundary;  // frame whose beat makes the boundary
+  uint64_t offset;
+  if (!ring_.empty() && now >= ring_.back().last_beat && now <= ring_.back().last_beat + 1) {
+    boundary = ring_.back().sequence;
+    offset = now - ring_.back().last_beat;
+    if (target->sequence == boundary)
+      edge = kEdgeWritten;
+    else if (target->sequence + kRingSlots - kRingRefused == boundary)
+      edge = kEdgeRefused;
+    else
+      return;
+  } else if (beat_ >= 0 && now <= frame_first_beat_ + 1) {
+    boundary = ring_written_;
+    offset = now - frame_first_beat_;
+    if (target->sequence + kRingSlots != boundary) return;
+    edge = kEdgeRewritten;
+  } else {
+    return;
+  }
+  ++ring_edges_[edge][offset];
+  const uint64_t slot = boundary % kRingSlots;
+  if (slot == 0 || slot + kRingRefused >= kRingSlots) ++ring_edges_wrap_[edge][offset];
+}
+
+// Ring boundaries met by L1As, resets on every record word, o_busy at both
+// sides of every threshold, and held first and last record words
+void Bench::report_readout_edges() {
+  const auto required = [&](const char* name) {
+    return std::find(required_.begin(), required_.end(), name) != required_.end();
+  };
+
+  static const char* const kEdges[kRingEdges] = {"its own frame at the last beat", "the frame 120 older at the last beat",
+                                                "the frame 128 older at the first beat"};
+  uint64_t edges = 0;
+  for (const auto& counts : ring_edges_) edges += counts[0] + counts[1];
+  std::string missing;
+  for (int edge = 0; edge < kRingEdges && (edges || required("ring_edges")); ++edge) {
+    const auto& counts = ring_edges_[edge];
+    const auto& wrap = ring_edges_wrap_[edge];
+    std::printf("zvj_sim: ring boundaries: L1As for %s in its cycle %llu (%llu at the wrap), in the cycle after %llu "
+                "(%llu at the wrap)\n",
+                kEdges[edge], static_cast<unsigned long long>(counts[0]), static_cast<unsigned long long>(wrap[0]),
+                static_cast<unsigned long long>(counts[1]), static_cast<unsigned long long>(wrap[1]));
+    for (int offset = 0; offset < 2; ++offset)
+      if (counts[offset] < 4 || !wrap[offset])
+        missing += std::string(missing.empty() ? "" : ", ") + kEdges[edge] + (offset ? " (cycle after)" : " (its cycle)");
+  }
+  if (required("ring_edges") && !missing.empty())
+    fail_interface("fewer than 4 L1As or none at the ring wrap for " + missing);
+
+  const auto& expiry = expiry_edges_;
+  if (expiry[0][0] + expiry[0][1] + expiry[1][0] + expiry[1][1] || required("expiry_live"))
+    std::printf("zvj_sim: ring age: L1As in its last cycle %llu (%llu with a frame beat on o_gt), in the cycle after "
+                "%llu (%llu with a frame beat)\n",
+                static_cast<unsigned long long>(expiry[0][0] + expiry[0][1]),
+                static_cast<unsigned long long>(expiry[0][1]),
+                static_cast<unsigned long long>(expiry[1][0] + expiry[1][1]),
+                static_cast<unsigned long long>(expiry[1][1]));
+  if (required("expiry_live"))
+    for (int offset = 0; offset < 2; ++offset)
+      if (expiry[offset][0] + expiry[offset][1] < 20 || expiry[offset][1] < 3)
+        fail_interface(std::string("fewer than 20 L1As, or 3 with a frame beat, in ") +
+                       (offset ? "the cycle after the ring age" : "the last cycle of the ring age"));
+
+  if (required("busy_thresholds")) {
+    std::string levels;
+    std::string line;
+    for (uint32_t threshold = 0; threshold < busy_edges_.size(); ++threshold) {
+      const auto& counts = busy_edges_[threshold];
+      line += " " + std::to_string(threshold) + ":" + std::to_string(counts[0]) + "/" + std::to_string(counts[1]);
+      if (!counts[0] || (threshold < kDerandomizerEntries && !counts[1]))
+        levels += std::string(levels.empty() ? "" : ", ") + std::to_string(threshold);
+    }
+    std::printf("zvj_sim: o_busy by BUSY_THRESHOLD, cycles high with the free entries at it and low one above it:%s\n",
+                line.c_str());
+    if (!levels.empty()) fail_interface("o_busy did not meet both sides of BUSY_THRESHOLD " + levels);
+  }
+
+  if (required("reset_words")) {
+    std::string words;
+    uint64_t fewest = UINT64_MAX;
+    for (int word = 0; word < kRecordWords; ++word) {
+      fewest = std::min({fewest, reset_words_[word][0], reset_words_[word][1]});
+      if (!reset_words_[word][0] || !reset_words_[word][1])
+        words += std::string(words.empty() ? "" : ", ") + std::to_string(word);
+    }
+    std::printf("zvj_sim: resets with a record on the DAQ port: every word met at least %llu times with TREADY low and "
+                "high\n",
+                static_cast<unsigned long long>(fewest));
+    if (!words.empty()) fail_interface("no reset with TREADY low and high on record words " + words);
+  }
+
+  if (first_holds_ || last_holds_ || required("held_ends"))
+    std::printf("zvj_sim: records with word 0 held by TREADY %llu, with the last word held %llu, of %llu\n",
+                static_cast<unsigned long long>(first_holds_), static_cast<unsigned long long>(last_holds_),
+                static_cast<unsigned long long>(records_done_));
+  if (required("held_ends") && (first_holds_ < 20 || last_holds_ < 20))
+    fail_interface("fewer than 20 records with word 0 and the last word held by TREADY");
 }
 
 // MAGNITUDE ACCURACY
@@ -1365,12 +1518,14 @@ int Bench::finish() {
   report_flag_reads();
   report_table_aims();
   report_reset_offsets();
+  report_readout_edges();
   if (!table_write_cycles_.empty())
     fail_interface(std::to_string(table_write_cycles_.size()) + " expected table writes lie beyond the run");
   for (const std::string& name : required_) {
     if (name == "isolation" || name == "isolation_split" || name == "isolation_share" ||
         name == "isolation_entries" || name == "races" || name == "bit_races" || name == "table_boundaries" ||
-        name == "reset_offsets")
+        name == "reset_offsets" || name == "ring_edges" || name == "busy_thresholds" || name == "reset_words" ||
+        name == "held_ends" || name == "expiry_live")
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())

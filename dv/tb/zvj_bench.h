@@ -63,6 +63,8 @@ class Bench {
   void fail(const std::string& text) { fail_interface(text); }
   bool record_open() const { return record_word_ > 0; }
   size_t records_waiting() const { return records_.size(); }
+  int record_word_shown() const;  // word of the front record on the DAQ port in this cycle, -1 for none
+  uint64_t reset_word_hits(int word, bool ready) const { return reset_words_[word][ready]; }
   const RegModel& registers() const { return regs_; }
 
  private:
@@ -77,6 +79,8 @@ class Bench {
   void decide_l1a();
   bool follow_busy(bool rst_n);
   void monitor_daq(bool rst_n, bool ready);
+  void note_ring_edge(uint32_t bx, uint64_t now);
+  void report_readout_edges();
   void frame_done();
   void resolve(Expected& entry);
   void judge_aims(const Expected& entry);
@@ -142,7 +146,7 @@ class Bench {
     bool own;           // the crossing model expects the same frame
     bool judged;        // by crossing as well as by BX ID
   };
-  using Record = std::array<uint64_t, 21>;
+  using Record = std::array<uint64_t, kRecordWords>;
   enum Outcome { kMatched, kUnmatched, kDuplicate, kTooOld, kOverflow, kOutcomes };
 
   // Where a written frame stands for an L1A in this cycle
@@ -209,8 +213,31 @@ class Bench {
   uint64_t burst_start_ = 0;
   uint64_t burst_end_ = 0;
 
+  // RING BOUNDARIES
+  // L1As in the cycle of a ring boundary (offset 0) or the cycle after it
+  // (offset 1): the last beat for its own frame and for the frame 120 older,
+  // the first beat for the frame 128 older
+  enum RingEdge { kEdgeWritten, kEdgeRefused, kEdgeRewritten, kRingEdges };
+  std::array<std::array<uint64_t, 2>, kRingEdges> ring_edges_{};
+  std::array<std::array<uint64_t, 2>, kRingEdges> ring_edges_wrap_{};  // refused window across slot 0
+  std::array<std::array<uint64_t, 2>, 2> expiry_edges_{};  // last cycle of the ring age or the one after, frame beat on o_gt
+
+  // SINK
+  uint64_t records_done_ = 0;
+  uint64_t sink_hold_key_ = UINT64_MAX;  // record and word that the sink last held
+  uint64_t sink_hold_until_ = 0;
+  bool first_held_ = false, last_held_ = false;
+  uint64_t first_holds_ = 0, last_holds_ = 0;  // records with word 0 or the last word held
+
+  // RESETS ON A RECORD, by word on the port and TREADY in the first reset cycle
+  std::array<std::array<uint64_t, 2>, kRecordWords> reset_words_{};
+
   // BUSY
   bool busy_expected_ = false;
+  bool busy_judged_ = false;  // busy_expected_ comes from a cycle outside reset
+  uint32_t busy_limit_ = 0;   // BUSY_THRESHOLD and free entries behind busy_expected_
+  uint32_t busy_free_ = 0;
+  std::array<std::array<uint64_t, 2>, 16> busy_edges_{};  // by threshold, high at it and low one above
   uint64_t busy_cycles_ = 0;
   bool busy_port_ = false;   // o_busy of the cycle before
   uint64_t busy_rises_ = 0;  // seen at the port

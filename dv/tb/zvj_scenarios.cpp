@@ -1,6 +1,8 @@
 #include <algorithm>
+#include <deque>
 #include <functional>
 #include <iostream>
+#include <iterator>
 #include <numeric>
 
 #include "zvj_bench.h"
@@ -597,6 +599,169 @@ class Scenario {
       if (event + 20 >= count) asks.push_back({last_beat + kRingAge + ((event / 2) % 2), bx_});
     }
     cursor_ = send_spaced_l1as(asks).second + 100;
+  }
+
+  // Frames, then a pause of more than 2^17 cycles with L1As for them at
+  // ages just past 2^14 to 2^17 cycles, where slot ages kept modulo a power
+  // of two would make the slots live again. More frames follow, each asked
+  // for after it has left.
+  void expiry_long() {
+    const int count = 24;
+    std::vector<std::pair<uint64_t, uint32_t>> sent;  // last beat, BX ID
+    for (int event = 0; event < count; ++event) {
+      const uint64_t start = send_on_crossing(random_event(), cursor_);
+      sent.push_back({start + kTrailerSlot + kSpecLatency, bx_});
+    }
+
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    const uint64_t offsets[] = {0, 1, 2, 11, 300, 2000, 5000, 8000, 8447, 8448};
+    for (int power = 14; power <= 17; ++power)
+      for (size_t index = 0; index < std::size(offsets); ++index) {
+        const auto& frame = sent[(static_cast<size_t>(power) * 7 + index * 5) % sent.size()];
+        asks.push_back({frame.first + (uint64_t{1} << power) + offsets[index], frame.second});
+      }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+
+    asks.clear();
+    for (int event = count; event < std::max(options_.events, count + 8); ++event) {
+      const uint64_t start = send_on_crossing(random_event(), cursor_);
+      asks.push_back({start + kTrailerSlot + kSpecLatency + 1 + uniform(rng_, 200), bx_});
+    }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+  }
+
+  // Frames 66 to 118 cycles apart, so slots expire while the ring is still
+  // written. Each frame is asked for in the last cycle of its ring age or
+  // the cycle after it, and one in four earlier as well, so that the later
+  // L1A is a duplicate or finds the slot expired. Every other frame is placed
+  // so that one of its beats on o_gt meets the next such L1A still ahead.
+  void expiry_live() {
+    const uint64_t first_beat = kTrailerSlot + kSpecLatency - (kFrameBeats - 1);  // from slot 0
+    const uint64_t shortest = 48;
+    const uint64_t longest = 100;
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    std::deque<uint64_t> ahead;  // L1As at the ring age, not yet met by a beat
+    for (int event = 0; event < options_.events; ++event) {
+      uint64_t gap = uniform(rng_, shortest, longest);
+      while (!ahead.empty() && ahead.front() < cursor_ + shortest + first_beat + kFrameBeats - 1) ahead.pop_front();
+      if (!ahead.empty() && uniform(rng_, 2)) {
+        const uint64_t start = ahead.front() - first_beat - uniform(rng_, 0, kFrameBeats - 1);
+        if (start >= cursor_ + shortest && start <= cursor_ + longest) {
+          gap = start - cursor_;
+          ahead.pop_front();
+        }
+      }
+      const uint64_t start = send(plan(random_event()), gap);
+      const uint64_t last_beat = start + kTrailerSlot + kSpecLatency;
+      asks.push_back({last_beat + kRingAge + uniform(rng_, 2), bx_});
+      ahead.push_back(asks.back().first);
+      if (uniform(rng_, 4) == 0) asks.push_back({last_beat + uniform(rng_, 1, 4000), bx_});
+    }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+  }
+
+  // One L1A per frame, in the cycle of a ring boundary or the cycle after
+  // it: the frame's last beat for the frame itself and for the frame 120
+  // older, which then enters the refused window, and its first beat for the
+  // frame 128 older, whose slot it rewrites. The six kinds go in turn, with
+  // a turn of their own for frames whose refused window meets the ring wrap.
+  // An L1A in the cycle before the refused window takes a frame is skipped
+  // when that frame was accepted, so that it must be matched.
+  void ring_edges() {
+    const int count = std::max(options_.events, static_cast<int>(3 * kRingSlots));
+    const int refused_age = static_cast<int>(kRingSlots - kRingRefused);
+    const int ring = static_cast<int>(kRingSlots);
+    std::vector<uint32_t> sent;
+    std::vector<bool> accepted;
+    std::array<int, 2> turn{};
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    for (int frame = 0; frame < count; ++frame) {
+      const uint64_t start = send_on_crossing(random_event(), cursor_);
+      sent.push_back(bx_);
+      accepted.push_back(false);
+      const uint64_t last_beat = start + kTrailerSlot + kSpecLatency;
+      const uint64_t first_beat = last_beat - (kFrameBeats - 1);
+      const int slot = frame % ring;
+      const bool wrap = slot == 0 || slot >= refused_age;
+
+      for (int tries = 0; tries < 6; ++tries) {
+        const int kind = turn[wrap]++ % 6;
+        const int offset = kind % 2;
+        const int target = frame - (kind < 2 ? 0 : kind < 4 ? refused_age : ring);
+        const bool match = (kind < 2 && offset == 1) || kind == 2;
+        if (target < 0 || (kind == 2 && accepted[target])) continue;
+        accepted[target] = accepted[target] || match;
+        asks.push_back({(kind < 4 ? last_beat : first_beat) + offset, sent[target]});
+        break;
+      }
+    }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+
+    // Outcome counters read right after each L1A
+    std::sort(asks.begin(), asks.end());
+    for (const auto& ask : asks)
+      for (uint32_t address : {reg::kL1aReceived + 4, reg::kL1aUnmatched, reg::kL1aReceived + 16})
+        bench_.apb_read(ask.first + 2, address);
+  }
+
+  // BUSY_THRESHOLD takes every value from 0 to 15 in shuffled rounds, one
+  // every 200 to 500 cycles, while the upstream sends L1As against a stalling
+  // DAQ sink. STATUS and BUSY_CYCLES are read after each write. A value of
+  // 12 or more is followed now and then by a one-cycle reset, with the
+  // value written again in the first cycle after it.
+  void busy_sweep() {
+    std::vector<uint32_t> order;
+    uint64_t next_write = cursor_ + 400;
+    for (int event = 0; event < options_.events; ++event) {
+      send_on_crossing(random_event(), cursor_ + crossing_gap());
+      while (next_write < cursor_) {
+        if (order.empty()) {
+          for (uint32_t threshold = 0; threshold < 16; ++threshold) order.push_back(threshold);
+          std::shuffle(order.begin(), order.end(), rng_);
+        }
+        bench_.apb_write(next_write, reg::kBusyThreshold, order.back());
+        bench_.apb_read(next_write, reg::kStatus);
+        bench_.apb_read(next_write, reg::kL1aLast);
+        if (order.back() >= kDerandomizerEntries && uniform(rng_, 3) == 0) {
+          bench_.reset_at(next_write + 60, 1);
+          bench_.apb_write(next_write + 60, reg::kBusyThreshold, order.back());
+          bench_.apb_read(next_write + 60, reg::kStatus);
+        }
+        order.pop_back();
+        next_write += uniform(rng_, 200, 500);
+      }
+      if (event % 1024 == 1023) bench_.run_to(cursor_ - 4096);
+    }
+  }
+
+  // One- and two-cycle resets aimed at a word of a record on the DAQ port,
+  // the word met least often so far, with frames on the node's crossings
+  // and L1As from the upstream model. Each reset is followed by at least
+  // 300 cycles of traffic, so the ring and the derandomizer fill again.
+  void reset_words() {
+    const auto lead = [&] {
+      while (cursor_ < bench_.cycle() + 400) send_on_crossing(random_event(), cursor_ + crossing_gap());
+    };
+    for (int index = 0; index < options_.events; ++index) {
+      int target = 0;
+      for (int word = 1; word < kRecordWords; ++word) {
+        const auto fewest = [&](int at) {
+          return std::min(bench_.reset_word_hits(at, false), bench_.reset_word_hits(at, true));
+        };
+        if (fewest(word) < fewest(target)) target = word;
+      }
+      const uint64_t limit = bench_.cycle() + 20000;
+      while (bench_.record_word_shown() != target && bench_.cycle() < limit) {
+        lead();
+        bench_.run_to(bench_.cycle() + 1);
+      }
+      bench_.reset_at(bench_.cycle(), uniform(rng_, 4) ? 1 : 2);
+      const uint64_t resume = bench_.cycle() + 300 + uniform(rng_, 200);
+      while (bench_.cycle() < resume) {
+        lead();
+        bench_.run_to(bench_.cycle() + 1);
+      }
+    }
   }
 
   // Reset while a record is on the DAQ port. In the first cycle after it an
@@ -2190,6 +2355,11 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"readout", [&] { scenario.readout(); }},
       {"expiry", [&] { scenario.expiry(); }},
       {"expiry_edges", [&] { scenario.expiry_edges(); }},
+      {"ring_edges", [&] { scenario.ring_edges(); }},
+      {"expiry_long", [&] { scenario.expiry_long(); }},
+      {"expiry_live", [&] { scenario.expiry_live(); }},
+      {"busy_sweep", [&] { scenario.busy_sweep(); }},
+      {"reset_words", [&] { scenario.reset_words(); }},
       {"orbit_wrap", [&] { scenario.orbit_wrap(); }},
       {"readout_reset", [&] { scenario.readout_reset(); }},
       {"counter_race", [&] { scenario.counter_race(); }},

@@ -71,6 +71,20 @@ Checks and reports:
                            outcomes in every entry of both isolation tables,
                            and in every eta bin at ET 256 to 1022, by the
                            entry the model judged each cluster by),
+                           ring_edges (L1As in the cycle of a ring
+                           boundary and the cycle after it, 4 of each and
+                           one at the ring wrap: a frame's last beat for
+                           that frame and the frame 120 older, its first
+                           beat for the frame 128 older), busy_thresholds
+                           (o_busy high with the free entries at every
+                           BUSY_THRESHOLD and low one above it),
+                           reset_words (a reset with every record word on
+                           the DAQ port, TREADY low and high), held_ends
+                           (20 records each with word 0 and the last word
+                           held by TREADY), expiry_live (20 L1As in
+                           the last cycle of their frame's ring age and 20
+                           in the cycle after, 3 of each with a frame beat
+                           on o_gt),
                            table_boundaries (for every
                            table, 4 writes completing one cycle before, in
                            and one cycle after the first cycle seen by their
@@ -96,6 +110,10 @@ Upstream trigger and DAQ:
   --busy-reaction CROSSINGS  L1As still sent after o_busy rises (2)
   --daq-stall P            probability that TREADY is low in a cycle
   --daq-stall-burst CYCLES TREADY low for bursts of this length
+  --daq-pattern toggle     TREADY high in every other cycle
+  --daq-pattern ends       TREADY low for 1 to 3 or 4 to 200 cycles when the
+                           first or the last word of a record comes up, high
+                           otherwise
 )";
 }
 
@@ -169,6 +187,12 @@ bool parse(int argc, char** argv, Options& options) {
       options.required.push_back(value());
     } else if (arg == "--daq-stall-burst") {
       options.daq_stall_burst = std::strtoull(value().c_str(), nullptr, 0);
+    } else if (arg == "--daq-pattern") {
+      options.daq_pattern = value();
+      if (options.daq_pattern != "toggle" && options.daq_pattern != "ends") {
+        std::cerr << "zvj_sim: --daq-pattern takes toggle or ends\n";
+        return false;
+      }
     } else {
       std::cerr << "zvj_sim: unknown option " << arg << "\n";
       return false;

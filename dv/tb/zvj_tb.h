@@ -33,6 +33,9 @@ constexpr int kFrameBeats = 5;
 constexpr int kSpecLatency = 42;  // trailer slot to last beat
 constexpr int kLatencyLimit = 48;
 constexpr uint32_t kDerandomizerEntries = 12;
+constexpr uint64_t kRingSlots = 128;
+constexpr uint64_t kRingRefused = 8;  // oldest slots refused to an L1A
+constexpr int kRecordWords = 21;
 
 // CROSSINGS
 constexpr uint64_t kCrossingCycles = 11;
@@ -502,6 +505,7 @@ struct Options {
   int busy_reaction = 2;       // crossings
   double daq_stall = -1.0;     // per cycle, negative to use the scenario's value
   uint64_t daq_stall_burst = 0;
+  std::string daq_pattern;     // toggle or ends, in place of random stalls
   std::vector<std::string> required;  // outcomes the run must reach
 };
 
