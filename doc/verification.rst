@@ -318,6 +318,30 @@ the node's crossings.
        each after the trigger latency, and the upstream model sends the
        rest. The scenario requires ``wrap``.
      - ``orbit_wrap``, ``orbit_wrap_small``
+   * - ``busy_reaction``
+     - An upstream of the scenario's own sends an L1A every 11 cycles, each
+       for a frame that has left and is not yet accepted, while TREADY is
+       held low, and stops R cycles after it first sees ``o_busy`` high.
+       R is 11 T + 8 for BUSY_THRESHOLD T, taking 0 to 3 in turn, the
+       longest reaction for which the interface specification promises no
+       overflow, and the last L1A of each round falls exactly R cycles after
+       ``o_busy`` was first seen. ``--events`` rounds are run, each from an
+       empty derandomizer, and any overflow fails the run.
+     - ``busy_reaction_small``
+   * - ``busy_reaction_short``
+     - As ``busy_reaction``, with R one cycle shorter
+     - ``busy_reaction_short_small``
+   * - ``apb_reset``
+     - Frames on the node's crossings with L1As from the upstream model and
+       ``--events`` resets of one to four cycles, each met by an APB
+       transfer. The transfer is set up before the reset with its access
+       phase held across it (a write one cycle before, a read one to three
+       cycles before), set up inside the reset, or set up in its last cycle.
+       It goes to JET_SEED, BUSY_THRESHOLD, STICKY, a GAIN word,
+       L1A_RECEIVED, EVENT_COUNT, STATUS or the unmapped word 0x060, writes
+       carry random data, and each transfer is followed by a read of its
+       word.
+     - ``apb_reset_small``
    * - ``readout_reset``
      - A 5-cycle reset while a record is on the DAQ port and more wait. In
        the first cycle after it an L1A arrives for an event from before the
@@ -432,6 +456,14 @@ given more than once, and an unknown name fails the run.
    * - ``reset_words``
      - a reset starts in a cycle with each of the 21 record words on the
        DAQ port, once with TREADY low and once with it high
+   * - ``busy_reaction``
+     - in every round of each BUSY_THRESHOLD from 0 to 3, at least 3 in
+       all, the last L1A falls exactly R cycles after ``o_busy`` was first
+       seen high
+   * - ``apb_resets``
+     - at least 5 reads and 5 writes complete in each of three ways: set up
+       before a reset and held across it, set up inside a reset and held,
+       and set up in the last cycle of a reset
    * - ``held_ends``
      - at least 20 records have word 0 held by TREADY low, and 20 their last
        word
@@ -795,9 +827,10 @@ The harness does not check these rules of the interface specification:
   for any other value. The top-level harness builds only the sizes of
   zvj_top.
 * The reaction rule of ``o_busy`` for reaction times that are not whole
-  crossings. The upstream model sends L1As in one fixed cycle of a
+  crossings, in the upstream model. It sends L1As in one fixed cycle of a
   crossing, so a derandomizer overflow fails the run only when the busy
-  reaction in crossings is at most BUSY_THRESHOLD.
+  reaction in crossings is at most BUSY_THRESHOLD. The ``busy_reaction``
+  scenarios check the rule at the cycle for BUSY_THRESHOLD 0 to 3.
 
 Coverage
 --------

@@ -316,6 +316,8 @@ void Bench::drive_apb() {
     apb_queue_.pop_front();
     apb_state_ = ApbState::kSetup;
     apb_noise_ = apb_rng_();
+    apb_setup_reset_ = in_reset(cycle_);
+    apb_held_ = false;
   }
   const bool busy = apb_state_ != ApbState::kIdle;
   dut_->i_psel = busy;
@@ -356,6 +358,7 @@ void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
   if (!rst_n) {
     apb_wait_ = 0;
     apb_expect_.reset();
+    apb_held_ = true;
     return;
   }
 
@@ -394,6 +397,7 @@ void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
     std::snprintf(text, sizeof text, ": expected 0x%08x, seen 0x%08x", *expect.rdata, rdata);
     fail_register(where + text);
   }
+  if (apb_held_ || apb_setup_reset_) ++apb_resets_[apb_op_.write][apb_held_ ? apb_setup_reset_ : 2];
   completed = apb_op_;
   apb_state_ = ApbState::kIdle;
   apb_expect_.reset();
@@ -672,6 +676,7 @@ bool Bench::upstream_done() const {
 }
 
 bool Bench::daq_ready() {
+  if (cycle_ < daq_hold_until_) return false;
   if (options_.daq_stall_burst) {
     if (cycle_ == burst_start_) {
       burst_end_ = cycle_ + options_.daq_stall_burst;
@@ -900,6 +905,10 @@ void Bench::decide_l1a() {
       if (generated && static_cast<uint32_t>(options_.busy_reaction) <= regs_.busy_threshold() &&
           obedient_overflows_++ == 0)
         fail_interface("derandomizer overflow although the upstream obeys o_busy");
+      if (overflow_forbidden_ && obedient_overflows_++ == 0)
+        fail_interface("derandomizer overflow for the L1A of cycle " + std::to_string(l1a.cycle) +
+                       " although the upstream stopped within the reaction that BUSY_THRESHOLD " +
+                       std::to_string(regs_.busy_threshold()) + " allows");
       continue;
     }
     if (record_freed_ == cycle_ && records_.size() == kDerandomizerEntries - 1) ++freed_takes_;
@@ -1058,8 +1067,9 @@ void Bench::note_ring_edge(uint32_t bx, uint64_t now) {
   if (slot == 0 || slot + kRingRefused >= kRingSlots) ++ring_edges_wrap_[edge][offset];
 }
 
-// Ring boundaries met by L1As, resets on every record word, o_busy at both
-// sides of every threshold, and held first and last record words
+// Ring boundaries met by L1As, the ring age, APB transfers across a reset,
+// resets on every record word, o_busy at both sides of every threshold, and
+// held first and last record words
 void Bench::report_readout_edges() {
   const auto required = [&](const char* name) {
     return std::find(required_.begin(), required_.end(), name) != required_.end();
@@ -1110,6 +1120,31 @@ void Bench::report_readout_edges() {
     std::printf("zvj_sim: o_busy by BUSY_THRESHOLD, cycles high with the free entries at it and low one above it:%s\n",
                 line.c_str());
     if (!levels.empty()) fail_interface("o_busy did not meet both sides of BUSY_THRESHOLD " + levels);
+  }
+
+  const auto& held = apb_resets_;
+  if (required("apb_resets") || held[0][0] + held[0][1] + held[0][2] + held[1][0] + held[1][1] + held[1][2]) {
+    std::printf("zvj_sim: APB across a reset, reads and writes: set up before it and held %llu and %llu, set up in it "
+                "and held %llu and %llu, set up in its last cycle %llu and %llu\n",
+                static_cast<unsigned long long>(held[0][0]), static_cast<unsigned long long>(held[1][0]),
+                static_cast<unsigned long long>(held[0][1]), static_cast<unsigned long long>(held[1][1]),
+                static_cast<unsigned long long>(held[0][2]), static_cast<unsigned long long>(held[1][2]));
+    bool few = false;
+    for (const auto& kind : held)
+      for (uint64_t count : kind) few |= count < 5;
+    if (required("apb_resets") && few)
+      fail_interface("fewer than 5 APB reads or writes of a kind across a reset");
+  }
+
+  if (required("busy_reaction")) {
+    std::string line;
+    bool few = false;
+    for (uint32_t threshold = 0; threshold < 4; ++threshold) {
+      line += " " + std::to_string(threshold) + ":" + std::to_string(reaction_limits_[threshold]);
+      few |= reaction_limits_[threshold] < 3;
+    }
+    std::printf("zvj_sim: L1As at the end of the busy reaction, by BUSY_THRESHOLD:%s\n", line.c_str());
+    if (few) fail_interface("fewer than 3 L1As at the end of the busy reaction for a BUSY_THRESHOLD of 0 to 3");
   }
 
   if (required("reset_words")) {
@@ -1525,7 +1560,7 @@ int Bench::finish() {
     if (name == "isolation" || name == "isolation_split" || name == "isolation_share" ||
         name == "isolation_entries" || name == "races" || name == "bit_races" || name == "table_boundaries" ||
         name == "reset_offsets" || name == "ring_edges" || name == "busy_thresholds" || name == "reset_words" ||
-        name == "held_ends" || name == "expiry_live")
+        name == "held_ends" || name == "expiry_live" || name == "apb_resets" || name == "busy_reaction")
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())

@@ -65,6 +65,10 @@ class Bench {
   size_t records_waiting() const { return records_.size(); }
   int record_word_shown() const;  // word of the front record on the DAQ port in this cycle, -1 for none
   uint64_t reset_word_hits(int word, bool ready) const { return reset_words_[word][ready]; }
+  bool busy_shown() const { return dut_->o_busy != 0; }  // o_busy in this cycle
+  void hold_daq(uint64_t until) { daq_hold_until_ = until; }  // TREADY low before that cycle
+  void forbid_overflow() { overflow_forbidden_ = true; }
+  void note_reaction_limit(uint32_t threshold) { ++reaction_limits_[threshold]; }
   const RegModel& registers() const { return regs_; }
 
  private:
@@ -120,6 +124,9 @@ class Bench {
   std::optional<ApbExpect> apb_expect_;  // read, taken in its sample cycle
   Rng apb_rng_{11};
   uint64_t apb_noise_ = 0;  // ignored bits of the current transfer
+  bool apb_setup_reset_ = false;  // setup phase in a reset cycle
+  bool apb_held_ = false;         // access phase in a reset cycle
+  std::array<std::array<uint64_t, 3>, 2> apb_resets_{};  // by read or write: held from before, held from inside, after
 
   // FRAME CAPTURE
   std::deque<Expected> expected_;
@@ -228,6 +235,12 @@ class Bench {
   uint64_t sink_hold_until_ = 0;
   bool first_held_ = false, last_held_ = false;
   uint64_t first_holds_ = 0, last_holds_ = 0;  // records with word 0 or the last word held
+
+  uint64_t daq_hold_until_ = 0;
+
+  // BUSY REACTION
+  bool overflow_forbidden_ = false;
+  std::array<uint64_t, 16> reaction_limits_{};  // L1As at the longest reaction, by BUSY_THRESHOLD
 
   // RESETS ON A RECORD, by word on the port and TREADY in the first reset cycle
   std::array<std::array<uint64_t, 2>, kRecordWords> reset_words_{};

@@ -764,6 +764,99 @@ class Scenario {
     }
   }
 
+  // An upstream that sends an L1A every 11 cycles, each for a frame that has
+  // left and is not yet accepted, while TREADY is held low, and stops R
+  // cycles after it first sees o_busy high. R is the longest reaction for
+  // which the interface specification promises no overflow, 11 T + 8 for a
+  // BUSY_THRESHOLD T of 0 to 3, or one cycle less. Rounds start with the
+  // derandomizer empty, and the last L1A of a round falls exactly R cycles
+  // after o_busy was first seen high.
+  void busy_reaction(bool shorter) {
+    bench_.forbid_overflow();
+    struct Sent {
+      uint64_t last_beat;
+      uint32_t bx;
+    };
+    std::deque<Sent> unasked;
+    uint64_t placed = 0;
+    const auto lead = [&] {
+      while (cursor_ < bench_.cycle() + 400) {
+        const uint64_t start = send_on_crossing(random_event(), cursor_);
+        unasked.push_back({start + kTrailerSlot + kSpecLatency, bx_});
+        ++placed;
+      }
+    };
+    const auto step = [&] {
+      lead();
+      bench_.run_to(bench_.cycle() + 1);
+    };
+
+    // A backlog of frames, kept well clear of the refused window
+    const size_t backlog = 100;
+    while (placed < backlog + 20) step();
+
+    for (int round = 0; round < options_.events; ++round) {
+      const uint32_t threshold = static_cast<uint32_t>(round % 4);
+      const uint64_t reaction = 11 * threshold + 8 - (shorter ? 1 : 0);
+      while (bench_.records_waiting() || bench_.busy_shown()) step();
+      bench_.apb_write(bench_.cycle(), reg::kBusyThreshold, threshold);
+      for (int wait = 0; wait < 10; ++wait) step();
+
+      bench_.hold_daq(UINT64_MAX);
+      std::optional<uint64_t> seen;
+      uint64_t next = bench_.cycle();
+      for (;;) {
+        lead();
+        const uint64_t now = bench_.cycle();
+        if (!seen && bench_.busy_shown()) seen = now;
+        if (now == next) {
+          if (seen && now > *seen + reaction) break;
+          while (!unasked.empty() && unasked.front().last_beat + backlog * kFrameCrossings * kCrossingCycles < now)
+            unasked.pop_front();
+          if (unasked.empty() || unasked.front().last_beat >= now) break;
+          bench_.l1a(now, unasked.front().bx);
+          unasked.pop_front();
+          if (seen && now == *seen + reaction) bench_.note_reaction_limit(threshold);
+          next = now + kCrossingCycles;
+        }
+        bench_.run_to(now + 1);
+      }
+      for (int wait = 0; wait < 30; ++wait) step();
+      bench_.hold_daq(0);
+    }
+  }
+
+  // APB transfers that meet a reset of one to four cycles: set up before it
+  // with the access phase held across it (a write one cycle before, a read
+  // one to three), set up inside it and held, or set up in its last cycle.
+  // Writes take random data, and every transfer is followed by a read of
+  // its word. Frames and L1As run throughout.
+  void apb_reset() {
+    const std::vector<uint32_t> words = {reg::kJetSeed,     reg::kBusyThreshold, reg::kSticky,     reg::kGain + 4,
+                                         reg::kL1aReceived, reg::kL1aLast + 4,   reg::kEventCount, reg::kStatus};
+    for (int index = 0; index < options_.events; ++index) {
+      const uint64_t begin = bench_.cycle() + 200 + uniform(rng_, 66);
+      const uint64_t length = uniform(rng_, 1, 4);
+      const bool write = uniform(rng_, 2);
+      uint64_t setup = begin + length - 1;
+      const uint32_t place = uniform(rng_, 3);
+      if (place == 0) setup = begin - (write ? 1 : uniform(rng_, 1, 3));
+      if (place == 1 && length > 1) setup = begin + uniform(rng_, 0, static_cast<uint32_t>(length) - 2);
+
+      const uint32_t address = words[uniform(rng_, static_cast<uint32_t>(words.size()))];
+      bench_.reset_at(begin, length);
+      if (write)
+        bench_.apb_write(setup, address, static_cast<uint32_t>(rng_()));
+      else
+        bench_.apb_read(setup, address);
+      bench_.apb_read(begin + length + 5, address);
+      while (bench_.cycle() < begin + length + 20) {
+        while (cursor_ < bench_.cycle() + 400) send_on_crossing(random_event(), cursor_ + crossing_gap());
+        bench_.run_to(bench_.cycle() + 1);
+      }
+    }
+  }
+
   // Reset while a record is on the DAQ port. In the first cycle after it an
   // L1A arrives for an event from before the reset and an APB write completes.
   void readout_reset() {
@@ -2360,6 +2453,9 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"expiry_live", [&] { scenario.expiry_live(); }},
       {"busy_sweep", [&] { scenario.busy_sweep(); }},
       {"reset_words", [&] { scenario.reset_words(); }},
+      {"apb_reset", [&] { scenario.apb_reset(); }},
+      {"busy_reaction", [&] { scenario.busy_reaction(false); }},
+      {"busy_reaction_short", [&] { scenario.busy_reaction(true); }},
       {"orbit_wrap", [&] { scenario.orbit_wrap(); }},
       {"readout_reset", [&] { scenario.readout_reset(); }},
       {"counter_race", [&] { scenario.counter_race(); }},

@@ -84,7 +84,12 @@ Checks and reports:
                            held by TREADY), expiry_live (20 L1As in
                            the last cycle of their frame's ring age and 20
                            in the cycle after, 3 of each with a frame beat
-                           on o_gt),
+                           on o_gt), apb_resets (5 APB reads and 5
+                           writes set up before a reset and held across
+                           it, set up inside it, and set up in its last
+                           cycle), busy_reaction (L1As exactly at the end
+                           of the busy reaction for BUSY_THRESHOLD 0 to 3,
+                           3 of each),
                            table_boundaries (for every
                            table, 4 writes completing one cycle before, in
                            and one cycle after the first cycle seen by their
