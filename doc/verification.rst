@@ -246,6 +246,12 @@ the node's crossings.
        after a write that must change nothing (no strobes to a writable
        word, any strobes to a read-only or unmapped one).
      - ``register_map_small``, ``register_map``
+   * - ``apb_strobes``
+     - Every word of the address space is written with each of the 16 byte
+       strobe patterns, in random order and with random data, and each
+       write is followed at once by a read of the word, with no idle cycle
+       between transfers. Working values and ``--events`` events follow.
+     - ``apb_strobes_small``
    * - ``readout``
      - Random events on the node's crossings, with one crossing of the node
        in four frame lengths left empty. After seven eighths of the events
@@ -285,7 +291,7 @@ the node's crossings.
        which makes the later L1A a duplicate or finds the slot expired.
        Every other frame is placed so that one of its beats on ``o_gt``
        falls in the cycle of the next such L1A still ahead.
-     - ``readout_expiry_live_small``
+     - ``readout_expiry_live_small``, ``readout_latency_500_small``
    * - ``ring_edges``
      - Frames on every crossing of the node, each with one L1A in the cycle
        of a ring boundary or the cycle after it. The last beat of a frame is
@@ -387,7 +393,7 @@ the node's crossings.
 Combined runs
 ~~~~~~~~~~~~~
 
-Four tests at 16 x 24 combine options that the tests above run apart. All
+Six tests at 16 x 24 combine options that the tests above run apart. All
 but ``lane_enable_live_small`` use the scenarios of other tests.
 
 .. list-table::
@@ -420,6 +426,13 @@ but ``lane_enable_live_small`` use the scenarios of other tests.
        0, PU_THRESHOLD and HT_THRESHOLD at the largest field values, gains
        of 0xFFF, EG_ISO_LUT at 0 and TAU_ISO_LUT at 0xFFFE, and
        ``--apb-noise``
+   * - ``readout_latency_500_small``
+     - ``expiry_live`` frames, 66 to 118 cycles apart, so that a trigger
+       latency of 500 crossings stays inside the ring, with L1As from the
+       upstream on every crossing at that latency and a DAQ sink stalled in
+       85 % of the cycles. The upstream goes on for 4 crossings after
+       ``o_busy`` rises, above BUSY_THRESHOLD, because the scenario's own
+       L1As do not obey ``o_busy``.
 
 Required outcomes
 -----------------

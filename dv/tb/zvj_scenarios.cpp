@@ -2361,20 +2361,7 @@ class Scenario {
       bench_.audit();
     }
 
-    // Working values, then traffic
-    const std::vector<std::pair<uint32_t, uint32_t>> working = {
-        {reg::kCtrl, 0},          {reg::kSticky, 7},        {reg::kJetSeed, 10},     {reg::kEgSeed, 4},
-        {reg::kTauSeed, 8},       {reg::kPuThreshold, 8},   {reg::kMetThreshold, 1}, {reg::kHtThreshold, 40},
-        {reg::kBusyThreshold, 3}, {reg::kLaneEnable, ~0u}, {reg::kLaneEnable + 4, ~0u}, {reg::kLaneEnable + 8, ~0u}};
-    for (const auto& value : working) bench_.apb_write(bench_.cycle(), value.first, value.second);
-    for (int eta = 0; eta < kNEta; ++eta) bench_.apb_write(bench_.cycle(), reg::kGain + 4 * eta, 0x04000400);
-    for (int word = 0; word < 2 * kNPhi; ++word) bench_.apb_write(bench_.cycle(), reg::kTowerMask + 4 * word, 0);
-    for (int index = 0; index < 128; ++index) {
-      bench_.apb_write(bench_.cycle(), reg::kEgIsoLut + 4 * index, 0xFFFF);
-      bench_.apb_write(bench_.cycle(), reg::kTauIsoLut + 4 * index, 0xFFFF);
-    }
-    bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
-    settle();
+    write_working_values();
 
     // Every word read again while the events run, with writes that must
     // change nothing: no strobes to a writable word, any strobes elsewhere
@@ -2389,6 +2376,46 @@ class Scenario {
     for (int event = 0; event < options_.events; ++event) send(plan(random_event()), random_gap());
     settle();
     bench_.audit();
+  }
+
+  // Every word of the address space written with each of the 16 byte
+  // strobe patterns in random order, each write followed at once by a read
+  // of the word, with no idle cycle between transfers. Working values and
+  // events follow.
+  void apb_strobes() {
+    std::vector<uint32_t> addresses;
+    for (uint32_t address = 0; address < 0x1000; address += 4) addresses.push_back(address);
+    std::shuffle(addresses.begin(), addresses.end(), rng_);
+    std::vector<uint32_t> strobes(16);
+    std::iota(strobes.begin(), strobes.end(), 0u);
+    for (uint32_t address : addresses) {
+      std::shuffle(strobes.begin(), strobes.end(), rng_);
+      for (uint32_t strb : strobes) {
+        bench_.apb_write(bench_.cycle(), address, static_cast<uint32_t>(rng_()), strb);
+        bench_.apb_read(bench_.cycle(), address);
+      }
+      bench_.run_to(bench_.cycle() + 16 * 6);
+    }
+    settle();
+    bench_.audit();
+    write_working_values();
+    for (int event = 0; event < options_.events; ++event) send(plan(random_event()), random_gap());
+  }
+
+  void write_working_values() {
+    const std::vector<std::pair<uint32_t, uint32_t>> working = {
+        {reg::kCtrl, 0},          {reg::kSticky, 7},        {reg::kJetSeed, 10},     {reg::kEgSeed, 4},
+        {reg::kTauSeed, 8},       {reg::kPuThreshold, 8},   {reg::kMetThreshold, 1}, {reg::kHtThreshold, 40},
+        {reg::kBusyThreshold, 3}, {reg::kLaneEnable, ~0u}, {reg::kLaneEnable + 4, ~0u}, {reg::kLaneEnable + 8, ~0u}};
+    for (const auto& value : working) bench_.apb_write(bench_.cycle(), value.first, value.second);
+    for (int eta = 0; eta < kNEta; ++eta) bench_.apb_write(bench_.cycle(), reg::kGain + 4 * eta, 0x04000400);
+    for (int word = 0; word < 2 * kNPhi; ++word) bench_.apb_write(bench_.cycle(), reg::kTowerMask + 4 * word, 0);
+    for (int index = 0; index < 128; ++index) {
+      bench_.apb_write(bench_.cycle(), reg::kEgIsoLut + 4 * index, 0xFFFF);
+      bench_.apb_write(bench_.cycle(), reg::kTauIsoLut + 4 * index, 0xFFFF);
+    }
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
+    settle();
   }
 
  private:
@@ -2454,6 +2481,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"busy_sweep", [&] { scenario.busy_sweep(); }},
       {"reset_words", [&] { scenario.reset_words(); }},
       {"apb_reset", [&] { scenario.apb_reset(); }},
+      {"apb_strobes", [&] { scenario.apb_strobes(); }},
       {"busy_reaction", [&] { scenario.busy_reaction(false); }},
       {"busy_reaction_short", [&] { scenario.busy_reaction(true); }},
       {"orbit_wrap", [&] { scenario.orbit_wrap(); }},
