@@ -313,10 +313,13 @@ the node's crossings.
        and the value is written again in the first cycle after it.
      - ``busy_sweep_small``
    * - ``reset_words``
-     - Frames on the node's crossings with L1As from the upstream model.
-       ``--events`` one- and two-cycle resets, each in a cycle with the word
-       of a record on the DAQ port that resets have met least often so far,
-       and 300 to 500 cycles apart.
+     - Frames on the node's crossings with L1As from the upstream model, and
+       ``--events`` short resets 300 to 500 cycles apart. Every other reset
+       lasts one or two cycles and starts in a cycle with the word of a
+       record on the DAQ port that resets have met least often so far. The
+       others last one cycle and start 1 to 15 cycles after an L1A that
+       found a slot, at the offset met least often, so they cut its match or
+       its copy to the derandomizer.
      - ``reset_words_small``
    * - ``orbit_wrap``
      - Frames across the end of an orbit, with the wrap in the middle of the
@@ -477,6 +480,9 @@ given more than once, and an unknown name fails the run.
      - at least 5 reads and 5 writes complete in each of three ways: set up
        before a reset and held across it, set up inside a reset and held,
        and set up in the last cycle of a reset
+   * - ``reset_matches``
+     - a reset starts 1 to 15 cycles after an L1A that found a slot, at
+       every one of these offsets
    * - ``held_ends``
      - at least 20 records have word 0 held by TREADY low, and 20 their last
        word

@@ -221,6 +221,7 @@ void Bench::tick() {
   if (!rst_n && !was_reset_) {
     const int word = record_word_shown();
     if (word >= 0) ++reset_words_[word][ready];
+    if (last_match_l1a_ && cycle - *last_match_l1a_ < reset_matches_.size()) ++reset_matches_[cycle - *last_match_l1a_];
   }
 
   // Outputs of this cycle, then the models up to the closing edge
@@ -882,6 +883,7 @@ void Bench::accept_l1a(uint32_t bx) {
     regs_.count_readout(RegModel::kDuplicate);
   } else {
     pending_.push_back({now, match->sequence, l1a_since_reset_, judged && expected == match && !own, judged});
+    last_match_l1a_ = now;
   }
 }
 
@@ -1145,6 +1147,17 @@ void Bench::report_readout_edges() {
     }
     std::printf("zvj_sim: L1As at the end of the busy reaction, by BUSY_THRESHOLD:%s\n", line.c_str());
     if (few) fail_interface("fewer than 3 L1As at the end of the busy reaction for a BUSY_THRESHOLD of 0 to 3");
+  }
+
+  if (required("reset_matches")) {
+    std::string line;
+    std::string offsets;
+    for (size_t offset = 1; offset < reset_matches_.size(); ++offset) {
+      line += " " + std::to_string(reset_matches_[offset]);
+      if (!reset_matches_[offset]) offsets += std::string(offsets.empty() ? "" : ", ") + std::to_string(offset);
+    }
+    std::printf("zvj_sim: resets 1 to 15 cycles after an L1A that found a slot:%s\n", line.c_str());
+    if (!offsets.empty()) fail_interface("no reset " + offsets + " cycles after an L1A that found a slot");
   }
 
   if (required("reset_words")) {
@@ -1560,7 +1573,8 @@ int Bench::finish() {
     if (name == "isolation" || name == "isolation_split" || name == "isolation_share" ||
         name == "isolation_entries" || name == "races" || name == "bit_races" || name == "table_boundaries" ||
         name == "reset_offsets" || name == "ring_edges" || name == "busy_thresholds" || name == "reset_words" ||
-        name == "held_ends" || name == "expiry_live" || name == "apb_resets" || name == "busy_reaction")
+        name == "held_ends" || name == "expiry_live" || name == "apb_resets" || name == "busy_reaction" ||
+        name == "reset_matches")
       continue;
     const auto found = reached.find(name);
     if (found == reached.end())

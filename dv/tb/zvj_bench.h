@@ -65,6 +65,8 @@ class Bench {
   size_t records_waiting() const { return records_.size(); }
   int record_word_shown() const;  // word of the front record on the DAQ port in this cycle, -1 for none
   uint64_t reset_word_hits(int word, bool ready) const { return reset_words_[word][ready]; }
+  std::optional<uint64_t> last_match_l1a() const { return last_match_l1a_; }  // latest L1A that found a slot to copy
+  uint64_t reset_match_hits(int offset) const { return reset_matches_[offset]; }
   bool busy_shown() const { return dut_->o_busy != 0; }  // o_busy in this cycle
   void hold_daq(uint64_t until) { daq_hold_until_ = until; }  // TREADY low before that cycle
   void forbid_overflow() { overflow_forbidden_ = true; }
@@ -244,6 +246,10 @@ class Bench {
 
   // RESETS ON A RECORD, by word on the port and TREADY in the first reset cycle
   std::array<std::array<uint64_t, 2>, kRecordWords> reset_words_{};
+
+  // RESETS AFTER A MATCHED L1A, by cycles from the L1A to the first reset cycle
+  std::optional<uint64_t> last_match_l1a_;
+  std::array<uint64_t, 16> reset_matches_{};
 
   // BUSY
   bool busy_expected_ = false;

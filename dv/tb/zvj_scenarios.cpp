@@ -734,34 +734,42 @@ class Scenario {
     }
   }
 
-  // One- and two-cycle resets aimed at a word of a record on the DAQ port,
-  // the word met least often so far, with frames on the node's crossings
-  // and L1As from the upstream model. Each reset is followed by at least
-  // 300 cycles of traffic, so the ring and the derandomizer fill again.
+  // One- and two-cycle resets with frames on the node's crossings and L1As
+  // from the upstream model. Every other reset is aimed at a word of a
+  // record on the DAQ port, and the others at 1 to 15 cycles after an L1A
+  // that found a slot, cutting its match or its copy. Each aim takes the
+  // word or offset met least often so far. Each reset is followed by at
+  // least 300 cycles of traffic, so the ring and the derandomizer fill again.
   void reset_words() {
-    const auto lead = [&] {
-      while (cursor_ < bench_.cycle() + 400) send_on_crossing(random_event(), cursor_ + crossing_gap());
-    };
     for (int index = 0; index < options_.events; ++index) {
-      int target = 0;
-      for (int word = 1; word < kRecordWords; ++word) {
-        const auto fewest = [&](int at) {
-          return std::min(bench_.reset_word_hits(at, false), bench_.reset_word_hits(at, true));
+      if (index % 2) {
+        uint64_t offset = 1;
+        for (uint64_t other = 2; other < 16; ++other)
+          if (bench_.reset_match_hits(static_cast<int>(other)) < bench_.reset_match_hits(static_cast<int>(offset)))
+            offset = other;
+        const uint64_t limit = bench_.cycle() + 20000;
+        while (bench_.last_match_l1a() != bench_.cycle() - 1 && bench_.cycle() < limit) step_with_traffic();
+        bench_.reset_at(bench_.cycle() - 1 + offset, 1);
+      } else {
+        int target = 0;
+        const auto fewest = [&](int word) {
+          return std::min(bench_.reset_word_hits(word, false), bench_.reset_word_hits(word, true));
         };
-        if (fewest(word) < fewest(target)) target = word;
+        for (int word = 1; word < kRecordWords; ++word)
+          if (fewest(word) < fewest(target)) target = word;
+        const uint64_t limit = bench_.cycle() + 20000;
+        while (bench_.record_word_shown() != target && bench_.cycle() < limit) step_with_traffic();
+        bench_.reset_at(bench_.cycle(), uniform(rng_, 4) ? 1 : 2);
       }
-      const uint64_t limit = bench_.cycle() + 20000;
-      while (bench_.record_word_shown() != target && bench_.cycle() < limit) {
-        lead();
-        bench_.run_to(bench_.cycle() + 1);
-      }
-      bench_.reset_at(bench_.cycle(), uniform(rng_, 4) ? 1 : 2);
       const uint64_t resume = bench_.cycle() + 300 + uniform(rng_, 200);
-      while (bench_.cycle() < resume) {
-        lead();
-        bench_.run_to(bench_.cycle() + 1);
-      }
+      while (bench_.cycle() < resume) step_with_traffic();
     }
+  }
+
+  // One cycle, with frames on the node's crossings placed 400 cycles ahead
+  void step_with_traffic() {
+    while (cursor_ < bench_.cycle() + 400) send_on_crossing(random_event(), cursor_ + crossing_gap());
+    bench_.run_to(bench_.cycle() + 1);
   }
 
   // An upstream that sends an L1A every 11 cycles, each for a frame that has

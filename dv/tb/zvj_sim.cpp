@@ -89,7 +89,9 @@ Checks and reports:
                            it, set up inside it, and set up in its last
                            cycle), busy_reaction (L1As exactly at the end
                            of the busy reaction for BUSY_THRESHOLD 0 to 3,
-                           3 of each),
+                           3 of each), reset_matches (a reset 1 to 15
+                           cycles after an L1A that found a slot, every
+                           offset),
                            table_boundaries (for every
                            table, 4 writes completing one cycle before, in
                            and one cycle after the first cycle seen by their
