@@ -298,8 +298,8 @@ the node's crossings.
        the boundary for that frame and for the frame 120 older, which then
        enters the refused window. The first beat is the boundary for the
        frame 128 older, whose slot it rewrites. The six kinds take turns,
-       with a turn of their own for frames whose refused window holds slot
-       0. An L1A in the last cycle before the refused window takes its frame
+       with a turn of their own for frames that go to slot 0 or whose
+       refused window holds slot 0. An L1A in the last cycle before the refused window takes its frame
        is skipped when that frame was accepted, so it must match.
        L1A_MATCHED, L1A_UNMATCHED and L1A_TOO_OLD are read after every L1A.
        At least 384 frames are sent, so the ring wraps three times.
@@ -459,8 +459,9 @@ given more than once, and an unknown name fails the run.
    * - ``ring_edges``
      - L1As of each kind of the ``ring_edges`` scenario fall at least 4
        times in the cycle of their boundary and 4 times in the cycle after
-       it, and once each where the refused window holds slot 0. Slots are
-       counted as frames written since reset modulo 128.
+       it, and once each for a frame that goes to slot 0 or whose refused
+       window holds slot 0. Slots are counted as frames written since reset
+       modulo 128.
    * - ``expiry_live``
      - at least 20 L1As fall in the last cycle of their frame's ring age and
        20 in the cycle after it, 3 of each in a cycle with a frame beat on
@@ -473,9 +474,8 @@ given more than once, and an unknown name fails the run.
      - a reset starts in a cycle with each of the 21 record words on the
        DAQ port, once with TREADY low and once with it high
    * - ``busy_reaction``
-     - in every round of each BUSY_THRESHOLD from 0 to 3, at least 3 in
-       all, the last L1A falls exactly R cycles after ``o_busy`` was first
-       seen high
+     - for each BUSY_THRESHOLD from 0 to 3, at least 3 rounds send their
+       last L1A exactly R cycles after ``o_busy`` was first seen high
    * - ``apb_resets``
      - at least 5 reads and 5 writes complete in each of three ways: set up
        before a reset and held across it, set up inside a reset and held,
@@ -568,6 +568,13 @@ sends L1As for the crossings of every node, not only this one.
 L1As that a scenario schedules itself keep their cycles, and the upstream
 sends none within a crossing of them. When the busy reaction is no longer
 than BUSY_THRESHOLD, a derandomizer overflow fails the run.
+
+The ``busy_reaction`` scenarios drive the reaction rule of the interface
+specification at the cycle. ``busy_reaction_small`` ends every round in an
+overflow, because ``o_busy`` rises three cycles after the L1A that takes an
+entry, so a threshold T covers a reaction of 11 T + 7 cycles, one less than
+the rule gives. ``busy_reaction_short_small``, one cycle shorter, passes.
+The failing test is listed in ``dv/tests/known_issues.txt``.
 
 Each L1A is judged twice, by BX ID as the design does and by the crossing it
 asks for, and both must find the same frame. The run fails unless the

@@ -1031,8 +1031,9 @@ int Bench::record_word_shown() const {
 }
 
 // The frame asked for is the newest one written with the BX ID. A boundary
-// counts at the ring wrap when the refused window after it holds slot 0,
-// taking slot numbers as frames written since reset modulo the ring size.
+// counts at the ring wrap when its frame goes to slot 0 or the refused
+// window after it holds slot 0, taking slot numbers as frames written since
+// reset modulo the ring size.
 void Bench::note_ring_edge(uint32_t bx, uint64_t now) {
   const RingFrame* target = nullptr;
   for (auto entry = ring_.rbegin(); entry != ring_.rend() && !target; ++entry)

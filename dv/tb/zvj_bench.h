@@ -228,7 +228,7 @@ class Bench {
   // the first beat for the frame 128 older
   enum RingEdge { kEdgeWritten, kEdgeRefused, kEdgeRewritten, kRingEdges };
   std::array<std::array<uint64_t, 2>, kRingEdges> ring_edges_{};
-  std::array<std::array<uint64_t, 2>, kRingEdges> ring_edges_wrap_{};  // refused window across slot 0
+  std::array<std::array<uint64_t, 2>, kRingEdges> ring_edges_wrap_{};  // at the ring wrap
   std::array<std::array<uint64_t, 2>, 2> expiry_edges_{};  // last cycle of the ring age or the one after, frame beat on o_gt
 
   // SINK
@@ -237,7 +237,6 @@ class Bench {
   uint64_t sink_hold_until_ = 0;
   bool first_held_ = false, last_held_ = false;
   uint64_t first_holds_ = 0, last_holds_ = 0;  // records with word 0 or the last word held
-
   uint64_t daq_hold_until_ = 0;
 
   // BUSY REACTION

@@ -664,7 +664,7 @@ class Scenario {
   // it: the frame's last beat for the frame itself and for the frame 120
   // older, which then enters the refused window, and its first beat for the
   // frame 128 older, whose slot it rewrites. The six kinds go in turn, with
-  // a turn of their own for frames whose refused window meets the ring wrap.
+  // a turn of their own for frames at the ring wrap.
   // An L1A in the cycle before the refused window takes a frame is skipped
   // when that frame was accepted, so that it must be matched.
   void ring_edges() {
