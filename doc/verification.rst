@@ -301,6 +301,8 @@ the node's crossings.
        with a turn of their own for frames that go to slot 0 or whose
        refused window holds slot 0. An L1A in the last cycle before the refused window takes its frame
        is skipped when that frame was accepted, so it must match.
+       One frame in eight has a BX split, with half its lanes one BX ID
+       off, and still takes its slot and moves the refused window.
        L1A_MATCHED, L1A_UNMATCHED and L1A_TOO_OLD are read after every L1A.
        At least 384 frames are sent, so the ring wraps three times.
      - ``ring_edges_small``

@@ -666,7 +666,9 @@ class Scenario {
   // frame 128 older, whose slot it rewrites. The six kinds go in turn, with
   // a turn of their own for frames at the ring wrap.
   // An L1A in the cycle before the refused window takes a frame is skipped
-  // when that frame was accepted, so that it must be matched.
+  // when that frame was accepted, so that it must be matched. One frame in
+  // eight has a BX split, half its lanes one BX ID off, and still takes its
+  // slot and moves the refused window.
   void ring_edges() {
     const int count = std::max(options_.events, static_cast<int>(3 * kRingSlots));
     const int refused_age = static_cast<int>(kRingSlots - kRingRefused);
@@ -676,7 +678,10 @@ class Scenario {
     std::array<int, 2> turn{};
     std::vector<std::pair<uint64_t, uint32_t>> asks;
     for (int frame = 0; frame < count; ++frame) {
-      const uint64_t start = send_on_crossing(random_event(), cursor_);
+      FramePlan next = plan(random_event());
+      if (uniform(rng_, 8) == 0)
+        for (int lane = kNPhi / 2; lane < kNPhi; ++lane) next.faults[lane].bx_flip = 1;
+      const uint64_t start = send_on_crossing(next, cursor_);
       sent.push_back(bx_);
       accepted.push_back(false);
       const uint64_t last_beat = start + kTrailerSlot + kSpecLatency;
