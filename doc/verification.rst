@@ -265,7 +265,7 @@ the node's crossings.
        ``readout_too_old_small``, ``readout_beyond_ring``,
        ``readout_beyond_ring_small``, ``l1a_latency_500``,
        ``gatesim_stimulus_small``, ``daq_toggle_small``,
-       ``daq_held_ends_small``
+       ``daq_held_ends_small``, ``overflow_rematch_small``
    * - ``expiry``
      - Frames, then a pause longer than the ring age of 8,448 cycles. L1As
        for the last 20 frames fall 12 or 40 cycles before or after the age
@@ -488,6 +488,9 @@ given more than once, and an unknown name fails the run.
    * - ``held_ends``
      - at least 20 records have word 0 held by TREADY low, and 20 their last
        word
+   * - ``rematched``
+     - a frame is matched by an L1A after an earlier L1A for it was refused
+       for overflow
    * - ``freed_entry``
      - an L1A is matched in the cycle in which the last word of a record is
        accepted, with every derandomizer entry taken before it, so the match

@@ -903,6 +903,7 @@ void Bench::decide_l1a() {
       regs_.count_readout(RegModel::kOverflow, l1a.cycle);
       regs_.flag(FlagCause::kOverflow, l1a.cycle);
       if (l1a.own) ++own_[kOwnOverflow];
+      frame->overflowed = true;
       const bool generated = options_.l1a_rate > 0 || options_.l1a_own_rate > 0 || options_.l1a_repeat > 0;
       if (generated && static_cast<uint32_t>(options_.busy_reaction) <= regs_.busy_threshold() &&
           obedient_overflows_++ == 0)
@@ -915,6 +916,7 @@ void Bench::decide_l1a() {
     }
     if (record_freed_ == cycle_ && records_.size() == kDerandomizerEntries - 1) ++freed_takes_;
     frame->accepted = true;
+    rematches_ += frame->overflowed;
     ++outcomes_[kMatched];
     if (!l1a.judged) ++unjudged_matches_;
     regs_.count_readout(RegModel::kMatched, l1a.cycle);
@@ -1551,6 +1553,9 @@ int Bench::finish() {
     std::printf("zvj_sim: readout: %llu matches took the entry of a record that ended in their cycle, with the "
                 "derandomizer full before it\n",
                 static_cast<unsigned long long>(freed_takes_));
+  if (rematches_)
+    std::printf("zvj_sim: readout: %llu matches of frames refused for overflow before\n",
+                static_cast<unsigned long long>(rematches_));
   if (hidden_l1as_ || hidden_last_)
     std::printf("zvj_sim: readout: %llu L1As met an older slot hidden by a newer frame with their BX ID, %llu in the "
                 "first cycle of the hiding, %llu in the cycle before it\n",
@@ -1560,7 +1565,7 @@ int Bench::finish() {
       {"matched", outcomes_[kMatched]}, {"unmatched", outcomes_[kUnmatched]}, {"duplicate", outcomes_[kDuplicate]},
       {"too_old", outcomes_[kTooOld]},  {"overflow", outcomes_[kOverflow]},   {"busy", busy_cycles_},
       {"wrap", wraps},                  {"hidden", std::min({hidden_l1as_, hidden_first_, hidden_last_})},
-      {"freed_entry", freed_takes_}};
+      {"freed_entry", freed_takes_},    {"rematched", rematches_}};
   report_isolation();
   report_isolation_entries();
   report_counter_reads();

@@ -147,6 +147,7 @@ class Bench {
     bool accepted;
     Frame frame;
     std::optional<uint64_t> crossing;
+    bool overflowed = false;  // an L1A for it found the derandomizer full
   };
   struct PendingL1a {
     uint64_t cycle;
@@ -264,6 +265,7 @@ class Bench {
   size_t peak_records_ = 0;
   uint64_t record_freed_ = UINT64_MAX;  // cycle the last record ended with the derandomizer full
   uint64_t freed_takes_ = 0;          // matches that took that entry in its cycle
+  uint64_t rematches_ = 0;            // matches of a frame refused for overflow before
 
   // RESULTS
   std::vector<std::string> required_;

@@ -51,7 +51,9 @@ Checks and reports:
                            before and the first cycle of the hiding),
                            freed_entry (a match taking the derandomizer
                            entry of a record that ends in its cycle, with
-                           every entry taken before it), races
+                           every entry taken before it), rematched (a
+                           frame matched after an earlier L1A for it was
+                           refused for overflow), races
                            (reads of every counter meeting its updates at the
                            end of the setup and sample cycles and in the wait
                            states, a header error from lost valid at the end
