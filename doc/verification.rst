@@ -292,6 +292,15 @@ the node's crossings.
        Every other frame is placed so that one of its beats on ``o_gt``
        falls in the cycle of the next such L1A still ahead.
      - ``readout_expiry_live_small``, ``readout_latency_500_small``
+   * - ``copy_phases``
+     - Frames back to back, so ring writes fill 5 cycles of every frame
+       length, and bursts of one to four L1As 11 cycles apart with up to
+       300 cycles between bursts. Each L1A asks for the oldest frame not
+       yet asked for that has left and is less than 100 frames old, so
+       matches and their copies meet the ring writes at every phase and
+       the first word of a record is due while other copies run. The
+       longest wait for a first word seen in its test was 22 cycles.
+     - ``copy_phases_small``
    * - ``ring_edges``
      - Frames on every crossing of the node, each with one L1A in the cycle
        of a ring boundary or the cycle after it. The last beat of a frame is

@@ -660,6 +660,35 @@ class Scenario {
     cursor_ = send_spaced_l1as(asks).second + 100;
   }
 
+  // Frames back to back, so ring writes fill 5 cycles of every frame
+  // length, and bursts of one to six L1As 11 cycles apart, the fastest the
+  // interface allows, with 11 to 70 cycles between bursts. Each L1A asks for
+  // the oldest frame not yet asked for that has left and is less than 100
+  // frames old, so matches and their copies meet the ring writes at every
+  // phase, and records queue behind each other.
+  void copy_phases() {
+    std::vector<std::pair<uint64_t, uint32_t>> sent;  // last beat, BX ID
+    for (int frame = 0; frame < options_.events; ++frame) {
+      const uint64_t start = send(plan(random_event()));
+      sent.push_back({start + kTrailerSlot + kSpecLatency, bx_});
+    }
+
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    size_t oldest = 0;
+    size_t written = 0;
+    uint64_t cycle = sent.front().first + 1;
+    while (cycle < sent.back().first) {
+      const uint32_t burst = uniform(rng_, 1, 4);
+      for (uint32_t index = 0; index < burst; ++index, cycle += kCrossingCycles) {
+        while (written < sent.size() && sent[written].first < cycle) ++written;
+        oldest = std::max(oldest, written > 100 ? written - 100 : 0);
+        if (oldest < written) asks.push_back({cycle, sent[oldest++].second});
+      }
+      cycle += uniform(rng_, 0, 300);
+    }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+  }
+
   // One L1A per frame, in the cycle of a ring boundary or the cycle after
   // it: the frame's last beat for the frame itself and for the frame 120
   // older, which then enters the refused window, and its first beat for the
@@ -2489,6 +2518,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"expiry", [&] { scenario.expiry(); }},
       {"expiry_edges", [&] { scenario.expiry_edges(); }},
       {"ring_edges", [&] { scenario.ring_edges(); }},
+      {"copy_phases", [&] { scenario.copy_phases(); }},
       {"expiry_long", [&] { scenario.expiry_long(); }},
       {"expiry_live", [&] { scenario.expiry_live(); }},
       {"busy_sweep", [&] { scenario.busy_sweep(); }},
