@@ -274,6 +274,12 @@ the node's crossings.
        after a write that must change nothing (no strobes to a writable
        word, any strobes to a read-only or unmapped one).
      - ``register_map_small``, ``register_map``
+   * - ``apb_strobes``
+     - Every word of the address space is written with each of the 16 byte
+       strobe patterns, in random order and with random data, and each
+       write is followed at once by a read of the word, with no idle cycle
+       between transfers. Working values and ``--events`` events follow.
+     - ``apb_strobes_small``
    * - ``readout``
      - Random events on the node's crossings, with one crossing of the node
        in four frame lengths left empty. After seven eighths of the events
@@ -286,7 +292,8 @@ the node's crossings.
        ``readout_duplicates_small``, ``readout_too_old``,
        ``readout_too_old_small``, ``readout_beyond_ring``,
        ``readout_beyond_ring_small``, ``l1a_latency_500``,
-       ``gatesim_stimulus_small``, ``derandomizer_freed_small``
+       ``gatesim_stimulus_small``, ``derandomizer_freed_small``,
+       ``daq_toggle_small``, ``daq_held_ends_small``, ``overflow_rematch_small``
    * - ``expiry``
      - Frames, then a pause longer than the ring age of 8,448 cycles. L1As
        for the last 20 frames fall 12 or 40 cycles before or after the age
@@ -298,12 +305,91 @@ the node's crossings.
        in the last cycle of the ring age or the cycle after it. The four
        combinations alternate over the frames.
      - ``readout_expiry_edges_small``, ``readout_expiry_edges``
+   * - ``expiry_long``
+     - 24 frames on the node's crossings, then a pause of more than 2^17
+       cycles. L1As for those frames fall at ages of 2^14 to 2^17 cycles
+       plus 0 to 8,448, where slot ages kept modulo a power of two would
+       make the slots live again. The rest of the frames follow, each with
+       an L1A up to 200 cycles after its last beat.
+     - ``readout_expiry_long_small``
+   * - ``expiry_live``
+     - Frames 66 to 118 cycles apart, so slots expire while the ring is
+       still written. Each frame gets an L1A in the last cycle of its ring
+       age or the cycle after it, and one in four an earlier one as well,
+       which makes the later L1A a duplicate or finds the slot expired.
+       Every other frame is placed so that one of its beats on ``o_gt``
+       falls in the cycle of the next such L1A still ahead.
+     - ``readout_expiry_live_small``, ``readout_latency_500_small``
+   * - ``copy_phases``
+     - Frames back to back, so ring writes fill 5 cycles of every frame
+       length, and bursts of one to four L1As 11 cycles apart with up to
+       300 cycles between bursts. Each L1A asks for the oldest frame not
+       yet asked for that has left and is less than 100 frames old, so
+       matches and their copies meet the ring writes at every phase and
+       the first word of a record is due while other copies run. The
+       longest wait for a first word seen in its test was 22 cycles.
+     - ``copy_phases_small``
+   * - ``ring_edges``
+     - Frames on every crossing of the node, each with one L1A in the cycle
+       of a ring boundary or the cycle after it. The last beat of a frame is
+       the boundary for that frame and for the frame 120 older, which then
+       enters the refused window. The first beat is the boundary for the
+       frame 128 older, whose slot it rewrites. The six kinds take turns,
+       with a turn of their own for frames that go to slot 0 or whose
+       refused window holds slot 0. An L1A in the last cycle before the refused window takes its frame
+       is skipped when that frame was accepted, so it must match.
+       One frame in eight has a BX split, with half its lanes one BX ID
+       off, and still takes its slot and moves the refused window.
+       L1A_MATCHED, L1A_UNMATCHED and L1A_TOO_OLD are read after every L1A.
+       At least 384 frames are sent, so the ring wraps three times.
+     - ``ring_edges_small``
+   * - ``busy_sweep``
+     - Frames on the node's crossings with L1As from the upstream model.
+       BUSY_THRESHOLD is written every 200 to 500 cycles, taking every
+       value from 0 to 15 in shuffled rounds, and STATUS and BUSY_CYCLES
+       are read after each write. In one case in three a value of 12 or
+       more, which keeps ``o_busy`` high, is followed by a one-cycle reset,
+       and the value is written again in the first cycle after it.
+     - ``busy_sweep_small``
+   * - ``reset_words``
+     - Frames on the node's crossings with L1As from the upstream model, and
+       ``--events`` short resets 300 to 500 cycles apart. Every other reset
+       lasts one or two cycles and starts in a cycle with the word of a
+       record on the DAQ port that resets have met least often so far. The
+       others last one cycle and start 1 to 15 cycles after an L1A that
+       found a slot, at the offset met least often, so they cut its match or
+       its copy to the derandomizer.
+     - ``reset_words_small``
    * - ``orbit_wrap``
      - Frames across the end of an orbit, with the wrap in the middle of the
        run. The last frame of the orbit and the first of the next get an L1A
        each after the trigger latency, and the upstream model sends the
        rest. The scenario requires ``wrap``.
      - ``orbit_wrap``, ``orbit_wrap_small``
+   * - ``busy_reaction``
+     - An upstream of the scenario's own sends an L1A every 11 cycles, each
+       for a frame that has left and is not yet accepted, while TREADY is
+       held low, and sends none from R cycles after the first cycle of
+       ``o_busy`` high on. R is 11 T + 8 for BUSY_THRESHOLD T, taking 0 to 3
+       in turn, the longest reaction for which the interface specification
+       promises no overflow. ``--events`` rounds are run, each from an
+       empty derandomizer, and any overflow fails the run.
+     - ``busy_reaction_small``
+   * - ``busy_reaction_late``
+     - As ``busy_reaction``, with R one cycle longer, so one more L1A passes
+       in each round and overflows
+     - ``busy_reaction_late_small``
+   * - ``apb_reset``
+     - Frames on the node's crossings with L1As from the upstream model and
+       ``--events`` resets of one to four cycles, each met by an APB
+       transfer. The transfer is set up before the reset with its access
+       phase held across it (a write one cycle before, a read one to three
+       cycles before), set up inside the reset, or set up in its last cycle.
+       It goes to JET_SEED, BUSY_THRESHOLD, STICKY, a GAIN word,
+       L1A_RECEIVED, EVENT_COUNT, STATUS or the unmapped word 0x060, writes
+       carry random data, and each transfer is followed by a read of its
+       word.
+     - ``apb_reset_small``
    * - ``readout_reset``
      - A 5-cycle reset while a record is on the DAQ port and more wait. In
        the first cycle after it an L1A arrives for an event from before the
@@ -419,7 +505,7 @@ the node's crossings.
 Combined runs
 ~~~~~~~~~~~~~
 
-Eight tests at 16 x 24 combine options that the tests above run apart. All
+Nine tests at 16 x 24 combine options that the tests above run apart. All
 but ``lane_enable_live_small`` use the scenarios of other tests.
 
 .. list-table::
@@ -464,6 +550,13 @@ but ``lane_enable_live_small`` use the scenarios of other tests.
    * - ``thresholds_below_top_small``
      - the same one below the largest values, so only towers saturated in
        both parts seed jets and tau clusters and count in the total ET
+   * - ``readout_latency_500_small``
+     - ``expiry_live`` frames, 66 to 118 cycles apart, so that a trigger
+       latency of 500 crossings stays inside the ring, with L1As from the
+       upstream on every crossing at that latency and a DAQ sink stalled in
+       85 % of the cycles. The upstream goes on for 4 crossings after
+       ``o_busy`` rises, above BUSY_THRESHOLD, because the scenario's own
+       L1As do not obey ``o_busy``.
 
 Required outcomes
 -----------------
@@ -484,6 +577,39 @@ given more than once, and an unknown name fails the run.
    * - ``hidden``
      - L1As meet an older slot hidden by a newer frame with their BX ID, also
        in the cycle before the hiding and in its first cycle
+   * - ``ring_edges``
+     - L1As of each kind of the ``ring_edges`` scenario fall at least 4
+       times in the cycle of their boundary and 4 times in the cycle after
+       it, and once each for a frame that goes to slot 0 or whose refused
+       window holds slot 0. Slots are counted as frames written since reset
+       modulo 128.
+   * - ``expiry_live``
+     - at least 20 L1As fall in the last cycle of their frame's ring age and
+       20 in the cycle after it, 3 of each in a cycle with a frame beat on
+       ``o_gt``
+   * - ``busy_thresholds``
+     - for every BUSY_THRESHOLD value, ``o_busy`` is high in a cycle that
+       follows a free count equal to the threshold (12 for thresholds above
+       12), and for values up to 11 low after a free count one above it
+   * - ``reset_words``
+     - a reset starts in a cycle with each of the 21 record words on the
+       DAQ port, once with TREADY low and once with it high
+   * - ``busy_reaction``
+     - for each BUSY_THRESHOLD from 0 to 3, at least 3 rounds send the last
+       L1A that their reaction allows
+   * - ``apb_resets``
+     - at least 5 reads and 5 writes complete in each of three ways: set up
+       before a reset and held across it, set up inside a reset and held,
+       and set up in the last cycle of a reset
+   * - ``reset_matches``
+     - a reset starts 1 to 15 cycles after an L1A that found a slot, at
+       every one of these offsets
+   * - ``held_ends``
+     - at least 20 records have word 0 held by TREADY low, and 20 their last
+       word
+   * - ``rematched``
+     - a frame is matched by an L1A after an earlier L1A for it was refused
+       for overflow
    * - ``freed_entry``
      - an L1A is matched in the cycle in which the last word of a record is
        accepted, with every derandomizer entry taken before it, so the match
@@ -618,10 +744,22 @@ sends L1As for the crossings of every node, not only this one.
      - probability that TREADY is low in a cycle
    * - ``--daq-stall-burst``
      - TREADY low for bursts of this many cycles
+   * - ``--daq-pattern toggle``
+     - TREADY high in every other cycle, in place of ``--daq-stall``
+   * - ``--daq-pattern ends``
+     - TREADY low when the first or the last word of a record comes up, for
+       1 to 3 cycles or, in half the records, 4 to 200 cycles, and high
+       otherwise
 
 L1As that a scenario schedules itself keep their cycles, and the upstream
 sends none within a crossing of them. When the busy reaction is no longer
 than BUSY_THRESHOLD, a derandomizer overflow fails the run.
+
+The ``busy_reaction`` scenarios drive the reaction rule of the interface
+specification at the cycle. L1As come once per crossing and ``o_busy`` rises
+three cycles after the L1A that takes an entry, so 11 T + 8 is the longest
+reaction that threshold T covers, and ``busy_reaction_late_small`` shows that
+one cycle more lets an overflow through.
 
 Each L1A is judged twice, by BX ID as the design does and by the crossing it
 asks for, and both must find the same frame. The run fails unless the
@@ -902,9 +1040,10 @@ The harness does not check these rules of the interface specification:
   for any other value. The top-level harness builds only the sizes of
   zvj_top.
 * The reaction rule of ``o_busy`` for reaction times that are not whole
-  crossings. The upstream model sends L1As in one fixed cycle of a
+  crossings, in the upstream model. It sends L1As in one fixed cycle of a
   crossing, so a derandomizer overflow fails the run only when the busy
-  reaction in crossings is at most BUSY_THRESHOLD.
+  reaction in crossings is at most BUSY_THRESHOLD. The ``busy_reaction``
+  scenarios check the rule at the cycle for BUSY_THRESHOLD 0 to 3.
 
 Coverage
 --------

@@ -65,6 +65,14 @@ class Bench {
   void fail(const std::string& text) { fail_interface(text); }
   bool record_open() const { return record_word_ > 0; }
   size_t records_waiting() const { return records_.size(); }
+  int record_word_shown() const;  // word of the front record on the DAQ port in this cycle, -1 for none
+  uint64_t reset_word_hits(int word, bool ready) const { return reset_words_[word][ready]; }
+  std::optional<uint64_t> last_match_l1a() const { return last_match_l1a_; }  // latest L1A that found a slot to copy
+  uint64_t reset_match_hits(int offset) const { return reset_matches_[offset]; }
+  bool busy_shown() const { return dut_->o_busy != 0; }  // o_busy in this cycle
+  void hold_daq(uint64_t until) { daq_hold_until_ = until; }  // TREADY low before that cycle
+  void forbid_overflow() { overflow_forbidden_ = true; }
+  void note_reaction_limit(uint32_t threshold) { ++reaction_limits_[threshold]; }
   const RegModel& registers() const { return regs_; }
 
  private:
@@ -79,6 +87,8 @@ class Bench {
   void decide_l1a();
   bool follow_busy(bool rst_n);
   void monitor_daq(bool rst_n, bool ready);
+  void note_ring_edge(uint32_t bx, uint64_t now);
+  void report_readout_edges();
   void frame_done();
   void resolve(Expected& entry);
   void judge_aims(const Expected& entry);
@@ -122,6 +132,9 @@ class Bench {
   std::optional<ApbExpect> apb_expect_;  // read, taken in its sample cycle
   Rng apb_rng_{11};
   uint64_t apb_noise_ = 0;  // ignored bits of the current transfer
+  bool apb_setup_reset_ = false;  // setup phase in a reset cycle
+  bool apb_held_ = false;         // access phase in a reset cycle
+  std::array<std::array<uint64_t, 3>, 2> apb_resets_{};  // by read or write: held from before, held from inside, after
 
   // FRAME CAPTURE
   std::deque<Expected> expected_;
@@ -140,6 +153,7 @@ class Bench {
     bool accepted;
     Frame frame;
     std::optional<uint64_t> crossing;
+    bool overflowed = false;  // an L1A for it found the derandomizer full
   };
   struct PendingL1a {
     uint64_t cycle;
@@ -148,7 +162,7 @@ class Bench {
     bool own;           // the crossing model expects the same frame
     bool judged;        // by crossing as well as by BX ID
   };
-  using Record = std::array<uint64_t, 21>;
+  using Record = std::array<uint64_t, kRecordWords>;
   enum Outcome { kMatched, kUnmatched, kDuplicate, kTooOld, kOverflow, kOutcomes };
 
   // Where a written frame stands for an L1A in this cycle
@@ -215,8 +229,40 @@ class Bench {
   uint64_t burst_start_ = 0;
   uint64_t burst_end_ = 0;
 
+  // RING BOUNDARIES
+  // L1As in the cycle of a ring boundary (offset 0) or the cycle after it
+  // (offset 1): the last beat for its own frame and for the frame 120 older,
+  // the first beat for the frame 128 older
+  enum RingEdge { kEdgeWritten, kEdgeRefused, kEdgeRewritten, kRingEdges };
+  std::array<std::array<uint64_t, 2>, kRingEdges> ring_edges_{};
+  std::array<std::array<uint64_t, 2>, kRingEdges> ring_edges_wrap_{};  // at the ring wrap
+  std::array<std::array<uint64_t, 2>, 2> expiry_edges_{};  // last cycle of the ring age or the one after, frame beat on o_gt
+
+  // SINK
+  uint64_t records_done_ = 0;
+  uint64_t sink_hold_key_ = UINT64_MAX;  // record and word that the sink last held
+  uint64_t sink_hold_until_ = 0;
+  bool first_held_ = false, last_held_ = false;
+  uint64_t first_holds_ = 0, last_holds_ = 0;  // records with word 0 or the last word held
+  uint64_t daq_hold_until_ = 0;
+
+  // BUSY REACTION
+  bool overflow_forbidden_ = false;
+  std::array<uint64_t, 16> reaction_limits_{};  // L1As at the longest reaction, by BUSY_THRESHOLD
+
+  // RESETS ON A RECORD, by word on the port and TREADY in the first reset cycle
+  std::array<std::array<uint64_t, 2>, kRecordWords> reset_words_{};
+
+  // RESETS AFTER A MATCHED L1A, by cycles from the L1A to the first reset cycle
+  std::optional<uint64_t> last_match_l1a_;
+  std::array<uint64_t, 16> reset_matches_{};
+
   // BUSY
   bool busy_expected_ = false;
+  bool busy_judged_ = false;  // busy_expected_ comes from a cycle outside reset
+  uint32_t busy_limit_ = 0;   // BUSY_THRESHOLD and free entries behind busy_expected_
+  uint32_t busy_free_ = 0;
+  std::array<std::array<uint64_t, 2>, 16> busy_edges_{};  // by threshold, high at it and low one above
   uint64_t busy_cycles_ = 0;
   bool busy_port_ = false;   // o_busy of the cycle before
   uint64_t busy_rises_ = 0;  // seen at the port
@@ -225,6 +271,7 @@ class Bench {
   size_t peak_records_ = 0;
   uint64_t record_freed_ = UINT64_MAX;  // cycle the last record ended with the derandomizer full
   uint64_t freed_takes_ = 0;          // matches that took that entry in its cycle
+  uint64_t rematches_ = 0;            // matches of a frame refused for overflow before
 
   // RESULTS
   std::vector<std::string> required_;

@@ -1,6 +1,8 @@
 #include <algorithm>
+#include <deque>
 #include <functional>
 #include <iostream>
+#include <iterator>
 #include <numeric>
 
 #include "zvj_bench.h"
@@ -1133,6 +1135,306 @@ class Scenario {
       if (event + 20 >= count) asks.push_back({last_beat + kRingAge + ((event / 2) % 2), bx_});
     }
     cursor_ = send_spaced_l1as(asks).second + 100;
+  }
+
+  // Frames, then a pause of more than 2^17 cycles with L1As for them at
+  // ages just past 2^14 to 2^17 cycles, where slot ages kept modulo a power
+  // of two would make the slots live again. More frames follow, each asked
+  // for after it has left.
+  void expiry_long() {
+    const int count = 24;
+    std::vector<std::pair<uint64_t, uint32_t>> sent;  // last beat, BX ID
+    for (int event = 0; event < count; ++event) {
+      const uint64_t start = send_on_crossing(random_event(), cursor_);
+      sent.push_back({start + kTrailerSlot + kSpecLatency, bx_});
+    }
+
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    const uint64_t offsets[] = {0, 1, 2, 11, 300, 2000, 5000, 8000, 8447, 8448};
+    for (int power = 14; power <= 17; ++power)
+      for (size_t index = 0; index < std::size(offsets); ++index) {
+        const auto& frame = sent[(static_cast<size_t>(power) * 7 + index * 5) % sent.size()];
+        asks.push_back({frame.first + (uint64_t{1} << power) + offsets[index], frame.second});
+      }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+
+    asks.clear();
+    for (int event = count; event < std::max(options_.events, count + 8); ++event) {
+      const uint64_t start = send_on_crossing(random_event(), cursor_);
+      asks.push_back({start + kTrailerSlot + kSpecLatency + 1 + uniform(rng_, 200), bx_});
+    }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+  }
+
+  // Frames 66 to 118 cycles apart, so slots expire while the ring is still
+  // written. Each frame is asked for in the last cycle of its ring age or
+  // the cycle after it, and one in four earlier as well, so that the later
+  // L1A is a duplicate or finds the slot expired. Every other frame is placed
+  // so that one of its beats on o_gt meets the next such L1A still ahead.
+  void expiry_live() {
+    const uint64_t first_beat = kTrailerSlot + kSpecLatency - (kFrameBeats - 1);  // from slot 0
+    const uint64_t shortest = 48;
+    const uint64_t longest = 100;
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    std::deque<uint64_t> ahead;  // L1As at the ring age, not yet met by a beat
+    for (int event = 0; event < options_.events; ++event) {
+      uint64_t gap = uniform(rng_, shortest, longest);
+      while (!ahead.empty() && ahead.front() < cursor_ + shortest + first_beat + kFrameBeats - 1) ahead.pop_front();
+      if (!ahead.empty() && uniform(rng_, 2)) {
+        const uint64_t start = ahead.front() - first_beat - uniform(rng_, 0, kFrameBeats - 1);
+        if (start >= cursor_ + shortest && start <= cursor_ + longest) {
+          gap = start - cursor_;
+          ahead.pop_front();
+        }
+      }
+      const uint64_t start = send(plan(random_event()), gap);
+      const uint64_t last_beat = start + kTrailerSlot + kSpecLatency;
+      asks.push_back({last_beat + kRingAge + uniform(rng_, 2), bx_});
+      ahead.push_back(asks.back().first);
+      if (uniform(rng_, 4) == 0) asks.push_back({last_beat + uniform(rng_, 1, 4000), bx_});
+    }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+  }
+
+  // Frames back to back, so ring writes fill 5 cycles of every frame
+  // length, and bursts of one to six L1As 11 cycles apart, the fastest the
+  // interface allows, with 11 to 70 cycles between bursts. Each L1A asks for
+  // the oldest frame not yet asked for that has left and is less than 100
+  // frames old, so matches and their copies meet the ring writes at every
+  // phase, and records queue behind each other.
+  void copy_phases() {
+    std::vector<std::pair<uint64_t, uint32_t>> sent;  // last beat, BX ID
+    for (int frame = 0; frame < options_.events; ++frame) {
+      const uint64_t start = send(plan(random_event()));
+      sent.push_back({start + kTrailerSlot + kSpecLatency, bx_});
+    }
+
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    size_t oldest = 0;
+    size_t written = 0;
+    uint64_t cycle = sent.front().first + 1;
+    while (cycle < sent.back().first) {
+      const uint32_t burst = uniform(rng_, 1, 4);
+      for (uint32_t index = 0; index < burst; ++index, cycle += kCrossingCycles) {
+        while (written < sent.size() && sent[written].first < cycle) ++written;
+        oldest = std::max(oldest, written > 100 ? written - 100 : 0);
+        if (oldest < written) asks.push_back({cycle, sent[oldest++].second});
+      }
+      cycle += uniform(rng_, 0, 300);
+    }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+  }
+
+  // One L1A per frame, in the cycle of a ring boundary or the cycle after
+  // it: the frame's last beat for the frame itself and for the frame 120
+  // older, which then enters the refused window, and its first beat for the
+  // frame 128 older, whose slot it rewrites. The six kinds go in turn, with
+  // a turn of their own for frames at the ring wrap.
+  // An L1A in the cycle before the refused window takes a frame is skipped
+  // when that frame was accepted, so that it must be matched. One frame in
+  // eight has a BX split, half its lanes one BX ID off, and still takes its
+  // slot and moves the refused window.
+  void ring_edges() {
+    const int count = std::max(options_.events, static_cast<int>(3 * kRingSlots));
+    const int refused_age = static_cast<int>(kRingSlots - kRingRefused);
+    const int ring = static_cast<int>(kRingSlots);
+    std::vector<uint32_t> sent;
+    std::vector<bool> accepted;
+    std::array<int, 2> turn{};
+    std::vector<std::pair<uint64_t, uint32_t>> asks;
+    for (int frame = 0; frame < count; ++frame) {
+      FramePlan next = plan(random_event());
+      if (uniform(rng_, 8) == 0)
+        for (int lane = kNPhi / 2; lane < kNPhi; ++lane) next.faults[lane].bx_flip = 1;
+      const uint64_t start = send_on_crossing(next, cursor_);
+      sent.push_back(bx_);
+      accepted.push_back(false);
+      const uint64_t last_beat = start + kTrailerSlot + kSpecLatency;
+      const uint64_t first_beat = last_beat - (kFrameBeats - 1);
+      const int slot = frame % ring;
+      const bool wrap = slot == 0 || slot >= refused_age;
+
+      for (int tries = 0; tries < 6; ++tries) {
+        const int kind = turn[wrap]++ % 6;
+        const int offset = kind % 2;
+        const int target = frame - (kind < 2 ? 0 : kind < 4 ? refused_age : ring);
+        const bool match = (kind < 2 && offset == 1) || kind == 2;
+        if (target < 0 || (kind == 2 && accepted[target])) continue;
+        accepted[target] = accepted[target] || match;
+        asks.push_back({(kind < 4 ? last_beat : first_beat) + offset, sent[target]});
+        break;
+      }
+    }
+    cursor_ = send_spaced_l1as(asks).second + 100;
+
+    // Outcome counters read right after each L1A
+    std::sort(asks.begin(), asks.end());
+    for (const auto& ask : asks)
+      for (uint32_t address : {reg::kL1aReceived + 4, reg::kL1aUnmatched, reg::kL1aReceived + 16})
+        bench_.apb_read(ask.first + 2, address);
+  }
+
+  // BUSY_THRESHOLD takes every value from 0 to 15 in shuffled rounds, one
+  // every 200 to 500 cycles, while the upstream sends L1As against a stalling
+  // DAQ sink. STATUS and BUSY_CYCLES are read after each write. A value of
+  // 12 or more is followed now and then by a one-cycle reset, with the
+  // value written again in the first cycle after it.
+  void busy_sweep() {
+    std::vector<uint32_t> order;
+    uint64_t next_write = cursor_ + 400;
+    for (int event = 0; event < options_.events; ++event) {
+      send_on_crossing(random_event(), cursor_ + crossing_gap());
+      while (next_write < cursor_) {
+        if (order.empty()) {
+          for (uint32_t threshold = 0; threshold < 16; ++threshold) order.push_back(threshold);
+          std::shuffle(order.begin(), order.end(), rng_);
+        }
+        bench_.apb_write(next_write, reg::kBusyThreshold, order.back());
+        bench_.apb_read(next_write, reg::kStatus);
+        bench_.apb_read(next_write, reg::kL1aLast);
+        if (order.back() >= kDerandomizerEntries && uniform(rng_, 3) == 0) {
+          bench_.reset_at(next_write + 60, 1);
+          bench_.apb_write(next_write + 60, reg::kBusyThreshold, order.back());
+          bench_.apb_read(next_write + 60, reg::kStatus);
+        }
+        order.pop_back();
+        next_write += uniform(rng_, 200, 500);
+      }
+      if (event % 1024 == 1023) bench_.run_to(cursor_ - 4096);
+    }
+  }
+
+  // One- and two-cycle resets with frames on the node's crossings and L1As
+  // from the upstream model. Every other reset is aimed at a word of a
+  // record on the DAQ port, and the others at 1 to 15 cycles after an L1A
+  // that found a slot, cutting its match or its copy. Each aim takes the
+  // word or offset met least often so far. Each reset is followed by at
+  // least 300 cycles of traffic, so the ring and the derandomizer fill again.
+  void reset_words() {
+    for (int index = 0; index < options_.events; ++index) {
+      if (index % 2) {
+        uint64_t offset = 1;
+        for (uint64_t other = 2; other < 16; ++other)
+          if (bench_.reset_match_hits(static_cast<int>(other)) < bench_.reset_match_hits(static_cast<int>(offset)))
+            offset = other;
+        const uint64_t limit = bench_.cycle() + 20000;
+        while (bench_.last_match_l1a() != bench_.cycle() - 1 && bench_.cycle() < limit) step_with_traffic();
+        bench_.reset_at(bench_.cycle() - 1 + offset, 1);
+      } else {
+        int target = 0;
+        const auto fewest = [&](int word) {
+          return std::min(bench_.reset_word_hits(word, false), bench_.reset_word_hits(word, true));
+        };
+        for (int word = 1; word < kRecordWords; ++word)
+          if (fewest(word) < fewest(target)) target = word;
+        const uint64_t limit = bench_.cycle() + 20000;
+        while (bench_.record_word_shown() != target && bench_.cycle() < limit) step_with_traffic();
+        bench_.reset_at(bench_.cycle(), uniform(rng_, 4) ? 1 : 2);
+      }
+      const uint64_t resume = bench_.cycle() + 300 + uniform(rng_, 200);
+      while (bench_.cycle() < resume) step_with_traffic();
+    }
+  }
+
+  // One cycle, with frames on the node's crossings placed 400 cycles ahead
+  void step_with_traffic() {
+    while (cursor_ < bench_.cycle() + 400) send_on_crossing(random_event(), cursor_ + crossing_gap());
+    bench_.run_to(bench_.cycle() + 1);
+  }
+
+  // An upstream that sends an L1A every 11 cycles, each for a frame that has
+  // left and is not yet accepted, while TREADY is held low, and sends none
+  // from R cycles after the first cycle of o_busy high on. R is 11 T + 8 for
+  // a BUSY_THRESHOLD T of 0 to 3, the longest reaction for which the
+  // interface specification promises no overflow, so the last L1A of a round
+  // is the last one that reaction allows. The late upstream reacts one cycle
+  // later, which lets one more L1A through, and that L1A must overflow.
+  void busy_reaction(bool late) {
+    if (!late) bench_.forbid_overflow();
+    struct Sent {
+      uint64_t last_beat;
+      uint32_t bx;
+    };
+    std::deque<Sent> unasked;
+    uint64_t placed = 0;
+    const auto lead = [&] {
+      while (cursor_ < bench_.cycle() + 400) {
+        const uint64_t start = send_on_crossing(random_event(), cursor_);
+        unasked.push_back({start + kTrailerSlot + kSpecLatency, bx_});
+        ++placed;
+      }
+    };
+    const auto step = [&] {
+      lead();
+      bench_.run_to(bench_.cycle() + 1);
+    };
+
+    // A backlog of frames, kept well clear of the refused window
+    const size_t backlog = 100;
+    while (placed < backlog + 20) step();
+
+    for (int round = 0; round < options_.events; ++round) {
+      const uint32_t threshold = static_cast<uint32_t>(round % 4);
+      const uint64_t reaction = 11 * threshold + 8 + (late ? 1 : 0);
+      while (bench_.records_waiting() || bench_.busy_shown()) step();
+      bench_.apb_write(bench_.cycle(), reg::kBusyThreshold, threshold);
+      for (int wait = 0; wait < 10; ++wait) step();
+
+      bench_.hold_daq(UINT64_MAX);
+      std::optional<uint64_t> seen;
+      uint64_t last = 0;
+      uint64_t next = bench_.cycle();
+      for (;;) {
+        lead();
+        const uint64_t now = bench_.cycle();
+        if (!seen && bench_.busy_shown()) seen = now;
+        if (now == next) {
+          if (seen && now >= *seen + reaction) break;
+          while (!unasked.empty() && unasked.front().last_beat + backlog * kFrameCrossings * kCrossingCycles < now)
+            unasked.pop_front();
+          if (unasked.empty() || unasked.front().last_beat >= now) break;
+          bench_.l1a(now, unasked.front().bx);
+          unasked.pop_front();
+          last = now;
+          next = now + kCrossingCycles;
+        }
+        bench_.run_to(now + 1);
+      }
+      if (seen && last + kCrossingCycles >= *seen + reaction) bench_.note_reaction_limit(threshold);
+      for (int wait = 0; wait < 30; ++wait) step();
+      bench_.hold_daq(0);
+    }
+  }
+
+  // APB transfers that meet a reset of one to four cycles: set up before it
+  // with the access phase held across it (a write one cycle before, a read
+  // one to three), set up inside it and held, or set up in its last cycle.
+  // Writes take random data, and every transfer is followed by a read of
+  // its word. Frames and L1As run throughout.
+  void apb_reset() {
+    const std::vector<uint32_t> words = {reg::kJetSeed,     reg::kBusyThreshold, reg::kSticky,     reg::kGain + 4,
+                                         reg::kL1aReceived, reg::kL1aLast + 4,   reg::kEventCount, reg::kStatus};
+    for (int index = 0; index < options_.events; ++index) {
+      const uint64_t begin = bench_.cycle() + 200 + uniform(rng_, 66);
+      const uint64_t length = uniform(rng_, 1, 4);
+      const bool write = uniform(rng_, 2);
+      uint64_t setup = begin + length - 1;
+      const uint32_t place = uniform(rng_, 3);
+      if (place == 0) setup = begin - (write ? 1 : uniform(rng_, 1, 3));
+      if (place == 1 && length > 1) setup = begin + uniform(rng_, 0, static_cast<uint32_t>(length) - 2);
+
+      const uint32_t address = words[uniform(rng_, static_cast<uint32_t>(words.size()))];
+      bench_.reset_at(begin, length);
+      if (write)
+        bench_.apb_write(setup, address, static_cast<uint32_t>(rng_()));
+      else
+        bench_.apb_read(setup, address);
+      bench_.apb_read(begin + length + 5, address);
+      while (bench_.cycle() < begin + length + 20) {
+        while (cursor_ < bench_.cycle() + 400) send_on_crossing(random_event(), cursor_ + crossing_gap());
+        bench_.run_to(bench_.cycle() + 1);
+      }
+    }
   }
 
   // Reset while a record is on the DAQ port. In the first cycle after it an
@@ -3084,20 +3386,7 @@ class Scenario {
       bench_.audit();
     }
 
-    // Working values, then traffic
-    const std::vector<std::pair<uint32_t, uint32_t>> working = {
-        {reg::kCtrl, 0},          {reg::kSticky, 7},        {reg::kJetSeed, 10},     {reg::kEgSeed, 4},
-        {reg::kTauSeed, 8},       {reg::kPuThreshold, 8},   {reg::kMetThreshold, 1}, {reg::kHtThreshold, 40},
-        {reg::kBusyThreshold, 3}, {reg::kLaneEnable, ~0u}, {reg::kLaneEnable + 4, ~0u}, {reg::kLaneEnable + 8, ~0u}};
-    for (const auto& value : working) bench_.apb_write(bench_.cycle(), value.first, value.second);
-    for (int eta = 0; eta < kNEta; ++eta) bench_.apb_write(bench_.cycle(), reg::kGain + 4 * eta, 0x04000400);
-    for (int word = 0; word < 2 * kNPhi; ++word) bench_.apb_write(bench_.cycle(), reg::kTowerMask + 4 * word, 0);
-    for (int index = 0; index < 128; ++index) {
-      bench_.apb_write(bench_.cycle(), reg::kEgIsoLut + 4 * index, 0xFFFF);
-      bench_.apb_write(bench_.cycle(), reg::kTauIsoLut + 4 * index, 0xFFFF);
-    }
-    bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
-    settle();
+    write_working_values();
 
     // Every word read again while the events run, with writes that must
     // change nothing: no strobes to a writable word, any strobes elsewhere
@@ -3112,6 +3401,46 @@ class Scenario {
     for (int event = 0; event < options_.events; ++event) send(plan(random_event()), random_gap());
     settle();
     bench_.audit();
+  }
+
+  // Every word of the address space written with each of the 16 byte
+  // strobe patterns in random order, each write followed at once by a read
+  // of the word, with no idle cycle between transfers. Working values and
+  // events follow.
+  void apb_strobes() {
+    std::vector<uint32_t> addresses;
+    for (uint32_t address = 0; address < 0x1000; address += 4) addresses.push_back(address);
+    std::shuffle(addresses.begin(), addresses.end(), rng_);
+    std::vector<uint32_t> strobes(16);
+    std::iota(strobes.begin(), strobes.end(), 0u);
+    for (uint32_t address : addresses) {
+      std::shuffle(strobes.begin(), strobes.end(), rng_);
+      for (uint32_t strb : strobes) {
+        bench_.apb_write(bench_.cycle(), address, static_cast<uint32_t>(rng_()), strb);
+        bench_.apb_read(bench_.cycle(), address);
+      }
+      bench_.run_to(bench_.cycle() + 16 * 6);
+    }
+    settle();
+    bench_.audit();
+    write_working_values();
+    for (int event = 0; event < options_.events; ++event) send(plan(random_event()), random_gap());
+  }
+
+  void write_working_values() {
+    const std::vector<std::pair<uint32_t, uint32_t>> working = {
+        {reg::kCtrl, 0},          {reg::kSticky, 7},        {reg::kJetSeed, 10},     {reg::kEgSeed, 4},
+        {reg::kTauSeed, 8},       {reg::kPuThreshold, 8},   {reg::kMetThreshold, 1}, {reg::kHtThreshold, 40},
+        {reg::kBusyThreshold, 3}, {reg::kLaneEnable, ~0u}, {reg::kLaneEnable + 4, ~0u}, {reg::kLaneEnable + 8, ~0u}};
+    for (const auto& value : working) bench_.apb_write(bench_.cycle(), value.first, value.second);
+    for (int eta = 0; eta < kNEta; ++eta) bench_.apb_write(bench_.cycle(), reg::kGain + 4 * eta, 0x04000400);
+    for (int word = 0; word < 2 * kNPhi; ++word) bench_.apb_write(bench_.cycle(), reg::kTowerMask + 4 * word, 0);
+    for (int index = 0; index < 128; ++index) {
+      bench_.apb_write(bench_.cycle(), reg::kEgIsoLut + 4 * index, 0xFFFF);
+      bench_.apb_write(bench_.cycle(), reg::kTauIsoLut + 4 * index, 0xFFFF);
+    }
+    bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
+    settle();
   }
 
  private:
@@ -3177,6 +3506,16 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"readout", [&] { scenario.readout(); }},
       {"expiry", [&] { scenario.expiry(); }},
       {"expiry_edges", [&] { scenario.expiry_edges(); }},
+      {"ring_edges", [&] { scenario.ring_edges(); }},
+      {"copy_phases", [&] { scenario.copy_phases(); }},
+      {"expiry_long", [&] { scenario.expiry_long(); }},
+      {"expiry_live", [&] { scenario.expiry_live(); }},
+      {"busy_sweep", [&] { scenario.busy_sweep(); }},
+      {"reset_words", [&] { scenario.reset_words(); }},
+      {"apb_reset", [&] { scenario.apb_reset(); }},
+      {"apb_strobes", [&] { scenario.apb_strobes(); }},
+      {"busy_reaction", [&] { scenario.busy_reaction(false); }},
+      {"busy_reaction_late", [&] { scenario.busy_reaction(true); }},
       {"orbit_wrap", [&] { scenario.orbit_wrap(); }},
       {"readout_reset", [&] { scenario.readout_reset(); }},
       {"counter_race", [&] { scenario.counter_race(); }},
