@@ -175,7 +175,7 @@ the node's crossings.
        no frame may open, a BX ID vote that those lanes would turn, and
        half the lanes or one lane less with a flipped BX ID bit. The scenario requires
        ``link_corners``.
-     - ``link_corners_small``
+     - ``link_corners``, ``link_corners_small``
    * - ``counter_saturation``
      - Empty events with one dead lane and one lane failing its CRC. The
        65,540 events of the test take the per-lane counters past
@@ -319,7 +319,7 @@ the node's crossings.
        which makes the later L1A a duplicate or finds the slot expired.
        Every other frame is placed so that one of its beats on ``o_gt``
        falls in the cycle of the next such L1A still ahead.
-     - ``readout_expiry_live_small``, ``readout_latency_500_small``
+     - ``readout_expiry_live``, ``readout_expiry_live_small``, ``readout_latency_500_small``
    * - ``copy_phases``
      - Frames back to back, so ring writes fill 5 cycles of every frame
        length, and bursts of one to four L1As 11 cycles apart with up to
@@ -328,7 +328,7 @@ the node's crossings.
        matches and their copies meet the ring writes at every phase and
        the first word of a record is due while other copies run. The
        longest wait for a first word seen in its test was 22 cycles.
-     - ``copy_phases_small``
+     - ``copy_phases``, ``copy_phases_small``
    * - ``ring_edges``
      - Frames on every crossing of the node, each with one L1A in the cycle
        of a ring boundary or the cycle after it. The last beat of a frame is
@@ -342,7 +342,7 @@ the node's crossings.
        off, and still takes its slot and moves the refused window.
        L1A_MATCHED, L1A_UNMATCHED and L1A_TOO_OLD are read after every L1A.
        At least 384 frames are sent, so the ring wraps three times.
-     - ``ring_edges_small``
+     - ``ring_edges``, ``ring_edges_small``
    * - ``busy_sweep``
      - Frames on the node's crossings with L1As from the upstream model.
        BUSY_THRESHOLD is written every 200 to 500 cycles, taking every
@@ -350,7 +350,7 @@ the node's crossings.
        are read after each write. In one case in three a value of 12 or
        more, which keeps ``o_busy`` high, is followed by a one-cycle reset,
        and the value is written again in the first cycle after it.
-     - ``busy_sweep_small``
+     - ``busy_sweep``, ``busy_sweep_small``
    * - ``reset_words``
      - Frames on the node's crossings with L1As from the upstream model, and
        ``--events`` short resets 300 to 500 cycles apart. Every other reset
@@ -359,7 +359,7 @@ the node's crossings.
        others last one cycle and start 1 to 15 cycles after an L1A that
        found a slot, at the offset met least often, so they cut its match or
        its copy to the derandomizer.
-     - ``reset_words_small``
+     - ``reset_words``, ``reset_words_small``
    * - ``orbit_wrap``
      - Frames across the end of an orbit, with the wrap in the middle of the
        run. The last frame of the orbit and the first of the next get an L1A
@@ -374,11 +374,11 @@ the node's crossings.
        in turn, the longest reaction for which the interface specification
        promises no overflow. ``--events`` rounds are run, each from an
        empty derandomizer, and any overflow fails the run.
-     - ``busy_reaction_small``
+     - ``busy_reaction``, ``busy_reaction_small``
    * - ``busy_reaction_late``
      - As ``busy_reaction``, with R one cycle longer, so one more L1A passes
        in each round and overflows
-     - ``busy_reaction_late_small``
+     - ``busy_reaction_late``, ``busy_reaction_late_small``
    * - ``apb_reset``
      - Frames on the node's crossings with L1As from the upstream model and
        ``--events`` resets of one to four cycles, each met by an APB
@@ -389,7 +389,7 @@ the node's crossings.
        L1A_RECEIVED, EVENT_COUNT, STATUS or the unmapped word 0x060, writes
        carry random data, and each transfer is followed by a read of its
        word.
-     - ``apb_reset_small``
+     - ``apb_reset``, ``apb_reset_small``
    * - ``readout_reset``
      - A 5-cycle reset while a record is on the DAQ port and more wait. In
        the first cycle after it an L1A arrives for an event from before the
@@ -435,14 +435,14 @@ the node's crossings.
        first write completes in the header slot itself. Each of these writes
        goes to a register whose change there alters the frame, where one
        does, and the run fails when it misses its cycle.
-     - ``jet_limits_small``
+     - ``jet_limits``, ``jet_limits_small``
    * - ``jet_ties``
      - In turn, 13 to 16 lone seeds in columns five apart and spread around
        the ring, of one ET, of two adjacent ET values with the lower one at
        the list's cut, or saturated, and two pairs of equal towers across
        the phi seam within a 9 x 9 window, one pair on or next to the first
        eta column and one on or next to the last.
-     - ``jet_ties_small``
+     - ``jet_ties``, ``jet_ties_small``
    * - ``met_axes``
      - Towers and their mirror images about the x axis, the y axis and both
        diagonals, each pair at least five towers from every other deposit,
@@ -452,7 +452,7 @@ the node's crossings.
        turn apart), a saturated half ring along an axis, which gives the
        largest MET, and saturated jets in every fifth column on two or
        three lanes five apart, which give an MHT several times larger.
-     - ``met_axes_small``
+     - ``met_axes``, ``met_axes_small``
    * - ``isolation``
      - A few clusters per event, spaced so that their windows never meet,
        with ring energy in one quadrant. Some have a saturated centre,
@@ -470,7 +470,7 @@ the node's crossings.
    * - ``isolation_edges``
      - As ``isolation_entries``, with both clusters of every deposit below
        ET 256 on the first or last ET of their ET bin.
-     - ``isolation_edges_small``
+     - ``isolation_edges``, ``isolation_edges_small``
    * - ``calib_corners``
      - Gains and tower masks reloaded every eight events, with one gain per
        ring from 0, 0x001, 0x3FF to 0x401, 0x7FF to 0x801, 0xFFE, 0xFFF and
@@ -483,7 +483,7 @@ the node's crossings.
        PU_THRESHOLD, which is 0, 1, 1023 or random for the event, one ring
        in two events with towers of 900 to 1010, and raw 511 on masked
        towers only. The scenario requires ``calib_corners``.
-     - ``calib_corners_small``
+     - ``calib_corners``, ``calib_corners_small``
    * - ``frame_extremes``
      - Isolation tables at 0xFFFE, then in turn: a 9 x 9 block of towers of
        490 to 510 in both parts (some with a saturated ring tower), objects
@@ -492,7 +492,7 @@ the node's crossings.
        event with saturated seeds), every header flag at once, every lane
        losing valid, every lane failing its trailer, and the reference BX
        ID 0xFFF on every lane. The scenario requires ``frame_extremes``.
-     - ``frame_extremes_small``
+     - ``frame_extremes``, ``frame_extremes_small``
    * - ``seed_ties``
      - Two pairs of seed towers per event, tied in EM, in ET or in both,
        with low towers around them in the 9 x 9 window. The first pair lies
@@ -500,13 +500,14 @@ the node's crossings.
        the last two columns, straight or diagonal in phi or side by side in
        eta. In every fourth event the columns are random. Two events in
        three have an empty background.
-     - ``seed_ties_small``
+     - ``seed_ties``, ``seed_ties_small``
 
 Combined runs
 ~~~~~~~~~~~~~
 
-Nine tests at 16 x 24 combine options that the tests above run apart. All
-but ``lane_enable_live_small`` use the scenarios of other tests.
+Nine tests at 16 x 24, and ``power_up_reset_1`` at 64 x 72, combine options
+that the tests above run apart. All but ``lane_enable_live_small`` use the
+scenarios of other tests.
 
 .. list-table::
    :header-rows: 1
@@ -538,7 +539,7 @@ but ``lane_enable_live_small`` use the scenarios of other tests.
        0, PU_THRESHOLD and HT_THRESHOLD at the largest field values, gains
        of 0xFFF, EG_ISO_LUT at 0 and TAU_ISO_LUT at 0xFFFE, and
        ``--apb-noise``
-   * - ``power_up_reset_1_small``
+   * - ``power_up_reset_1_small``, ``power_up_reset_1``
      - ``random`` after a reset of one cycle from power-up, so that a
        pipeline without reset has taken in a single input cycle when the
        reset ends
