@@ -36,31 +36,30 @@ Flow
 Whole-chip synthesis
 --------------------
 
-``make synth`` ran on revision d72ea7f, whose RTL is that of revision
-3e820fb, in 1 hour 47 minutes and 5.5 GB on two cores beside two layouts.
-That RTL held every table in zvj_regs. The tables have since moved into
-zvj_calib and zvj_eg_tau, and the whole chip has not been synthesized again,
-so the zvj_regs, zvj_calib and zvj_eg_tau rows below are of the earlier RTL.
+``make synth`` ran on revision d3b7052 in 1 hour 49 minutes and 5.4 GB on
+two cores beside a layout. Its RTL is that of the current revision but for
+one assertion of zvj_lane_count, which synthesis does not read.
 
 .. csv-table::
    :header: unit, cells, worst setup slack (ps), worst path
 
-   zvj_link_rx, "35,064", "+1,455", slot counter into the event number
-   zvj_calib, "118,068", +948, gain multiply
-   zvj_jet, "187,665", "+1,021", column mask fan-out into the window maxima
-   zvj_eg_tau, "226,377", "+1,163", column mask fan-out into the window edge ET
-   zvj_sort, "412,922", "+1,325", network side bits of the jet top-k into its column register
-   zvj_sums, "174,420", +609, MHT vector fold into its term
+   zvj_link_rx, "35,138", "+1,451", lane valid into the event-info queue
+   zvj_calib, "152,939", +960, reciprocal into the ring pile-up estimate
+   zvj_jet, "186,257", "+1,023", column mask fan-out into the window maxima
+   zvj_eg_tau, "253,421", "+1,136", column mask fan-out into the window edge ET
+   zvj_sort, "406,593", "+1,325", network side bits of the jet top-k into its column register
+   zvj_sums, "175,292", +607, MHT vector fold into its term
    zvj_frame_tx, "1,123", "+1,677", event-info queue head into the frame
-   zvj_readout, "31,442", "+1,241", TREADY into o_busy
-   zvj_regs, "64,637", "+1,314", PENABLE into the tower mask write
-   zvj_top glue, "3,389", ,
-   whole chip, "1,255,107 and 4 macros", +609,
+   zvj_readout, "31,404", "+1,241", TREADY into o_busy
+   zvj_regs, "18,335", "+1,372", PWRITE into a trailer error counter
+   zvj_top glue, "3,294", ,
+   whole chip, "1,263,796 and 4 macros", +607,
 
-The memories map to three fakeram7_256x256 macros (object ring) and one
-fakeram7_64x256 (derandomizer). The timing check for loops, unclocked and
-unconstrained endpoints (``sta_check_setup.rpt``) was empty, and the
-synthesis log maps no latch.
+The worst path has 32 logic levels. The memories map to three
+fakeram7_256x256 macros (object ring) and one fakeram7_64x256
+(derandomizer). The timing check for loops, unclocked and unconstrained
+endpoints (``sta_check_setup.rpt``) was empty, and the synthesis log maps no
+latch.
 
 The ten kept instances with the most cells of their own level, children
 that synthesis flattened included, in the same run:
@@ -68,16 +67,16 @@ that synthesis flattened included, in the same run:
 .. csv-table::
    :header: instance, cells
 
-   u_jet.u_window, "131,436"
-   u_eg_tau.u_window, "114,488"
-   u_calib, "109,535"
-   u_sums.u_mht_vector, "69,672"
-   u_eg_tau.u_iso, "60,299"
-   u_sums.u_met_vector, "58,083"
-   u_regs, "53,602"
-   u_eg_tau.u_strip, "51,436"
-   u_sort/u_tau_topk/u_net, "51,111"
-   u_sort/u_eg_topk/u_net, "51,111"
+   u_jet.u_window, "131,177"
+   u_eg_tau.u_window, "114,128"
+   u_calib, "96,747"
+   u_sums.u_mht_vector, "70,982"
+   u_sums.u_met_vector, "57,520"
+   u_eg_tau.u_iso, "51,441"
+   u_sort/u_tau_topk/u_net, "50,868"
+   u_sort/u_eg_topk/u_net, "50,868"
+   u_eg_tau.u_strip, "50,720"
+   u_calib/u_table, "47,699"
 
 Units and cuts
 --------------
