@@ -165,7 +165,7 @@ them takes far more memory to route than these machines can spare (section
        and tau), ``sort_clu_net`` (24,315)
      - none (wiring only)
 
-The five runs that have not been laid out were synthesized again on revision
+The five largest runs were synthesized alone, before their layouts, on revision
 6341b46 with ``ZVJ_RUN=name bash syn/synth.sh``, one at a time at nice 10
 beside two layouts. Port bits are those of the run's top module in the
 flow's ``synth_stat.txt`` report, and the time is the elapsed time of the
@@ -308,10 +308,11 @@ after routing, fillers excluded.
    ``sort_jet_rank``, "14,896", "1,634", 46 %, "14,951 of 14,951", 0, +426.5 / 0, +361.9 / 0, +905.8 / 0, +288.1 / 0, pass, d72ea7f
    ``sort_clu_net``, "23,859", "3,608", 47 %, "23,105 of 23,105", 0, "+1,003.5 / 0", +43.0 / 0, "+1,428.0 / 0", +16.0 / 0, pass, 69048af
    ``mht_vector``, "27,728", "3,580", 46 %, "26,866 of 26,866", 0, +286.9 / 0, +54.0 / 0, "+1,028.3 / 0", +21.5 / 0, pass, 269dfb1
-   ``regs``, "8,084", "1,148", 47 %, "7,718 of 7,718", 0, +691.5 / 0, +90.4 / 0, "+1,217.8 / 0", +38.4 / 0, pass, d50b7cf
+   ``regs``, "8,042", "1,139", 46 %, "7,678 of 7,678", 0, +674.6 / 0, +92.7 / 0, "+1,115.1 / 0", +39.3 / 0, pass, ef0f95c
    ``calib``, "44,148", "5,708", 46 %, "42,959 of 42,959", 0, +634.0 / 0, +45.7 / 0, "+1,284.3 / 0", +15.3 / 0, pass, 5c236cc
    ``eg_tau_iso``, "20,113", "2,702", 33 %, "21,351 of 21,351", 0, "+1,154.5 / 0", +38.7 / 0, "+1,240.7 / 0", +12.0 / 0, pass, 5c236cc
    ``iso_table``, "18,527", "2,356", 46 %, "17,654 of 17,654", 0, +454.8 / 0, +99.1 / 0, "+1,124.6 / 0", +41.9 / 0, pass, e9c394f
+   ``sort_clu``, "25,618", "3,388", 46 %, "25,354 of 25,354", 0, +683.6 / 0, +74.9 / 0, "+1,264.6 / 0", +29.9 / 0, pass, d3b7052
    ``readout``, "36,815 and 4 macros", "15,220", 31 %, "33,729 of 33,729", 0, +912.6 / 0, +59.6 / 0, "+1,296.3 / 0", -6.7 / -13.0, FAIL, 6306c94
    ``jet_glue``, 664, 95, 24 %, "554 of 554", 0, "+1,421.4 / 0", +80.9 / 0, "+1,607.6 / 0", +36.0 / 0, pass, 1a1642a
    ``eg_tau_glue``, 792, 112, 24 %, "708 of 708", 0, "+1,468.5 / 0", +78.7 / 0, "+1,631.8 / 0", +34.0 / 0, pass, 1a1642a
@@ -320,20 +321,21 @@ after routing, fillers excluded.
 ``frame_tx`` ran without a hold margin, and ``cordic`` and ``jet_strip``
 with a hold uncertainty of 40 ps and a 20 ps margin. Both are stricter than
 the SDC now in use, and the RTL of those units has not changed since. The
-RTL of every run above but the glue runs, ``calib``, ``eg_tau_iso`` and
-``iso_table`` is that of revision 3e820fb. ``calib`` and ``eg_tau_iso`` were
-laid out on revision 5c236cc and ``iso_table`` on e9c394f, after the tables
-moved beside their readers, and their RTL has not changed since. The glue
-runs were laid out on revision 1a1642a. Every run since the glue runs was
-made with ``syn/pnr.sh``, the script of ``make pnr RUN=name``, and its
-figures are those of ``make pnr-report RUN=name``. ``iso_table`` was made
-with the hold margin of 25 ps (section "Constraints") and the other runs
-above with 10 ps. Of those, only ``jet_cand`` has been laid out again with
-25 ps (section "Run log").
+RTL of every run above but the glue runs, ``calib``, ``eg_tau_iso``,
+``iso_table``, ``sort_clu`` and ``regs`` is that of revision 3e820fb.
+``calib`` and ``eg_tau_iso`` were laid out on revision 5c236cc, ``iso_table``
+on e9c394f, ``sort_clu`` on d3b7052 and ``regs`` on ef0f95c, and their RTL
+has not changed since but for an assertion, which synthesis does not read.
+The glue runs were laid out on revision 1a1642a. Every run since the glue
+runs was made with ``syn/pnr.sh``, the script of ``make pnr RUN=name``, and
+its figures are those of ``make pnr-report RUN=name``. ``iso_table``,
+``sort_clu`` and ``regs`` were made with the hold margin of 25 ps (section
+"Constraints") and the other runs above with 10 ps. Of those, only
+``jet_cand`` has been laid out again with 25 ps (section "Run log").
 
 ``readout`` misses hold at BC by 6.7 ps (section "Run log"). The runs
-``jet_window``, ``eg_tau_window``, ``sort_jet`` and ``sort_clu`` have not
-been made, so ``make pnr-report`` fails.
+``jet_window``, ``eg_tau_window`` and ``sort_jet`` have not been made, so
+``make pnr-report`` fails.
 
 Run log
 -------
@@ -351,8 +353,11 @@ Run times and peak memory of the passing runs:
   3.0 GB on three cores.
 * ``sort_clu_net`` took 93 minutes and 8.3 GB, and ``mht_vector`` 48
   minutes and 8.7 GB on five cores.
-* ``regs`` took 43 minutes and 3.2 GB on two cores, and ``readout`` 2 hours
-  25 minutes and 15.0 GB on four cores, most of it in detailed routing.
+* ``regs`` took 43 minutes and 3.2 GB on two cores, on revision d50b7cf
+  and again on ef0f95c, and ``readout`` 2 hours 25 minutes and 15.0 GB on
+  four cores, most of it in detailed routing.
+* ``sort_clu`` took 1 hour 50 minutes and 9.1 GB on four cores beside the
+  whole-chip synthesis, an hour of it in detailed routing.
 * ``calib`` took 2 hours 41 minutes and 12.1 GB on four cores, and
   ``eg_tau_iso`` 2 hours 56 minutes and 7.2 GB on two, side by side and
   beside other builds. Detailed routing took about half of each.
