@@ -112,7 +112,7 @@ harness gave the same logs as in that run at both grids.
 | the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") | 5024039 |
 | sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | e9c394f |
 | mutants | `make mutants-all`, `make mutants` | 82 rows, at least two in every RTL file with logic but zvj_jet, zvj_sort_rank and zvj_sort_net: 70 killed, 9 proved equivalent, 2 waived, 1 listed as a known issue (verification notes, section "Mutants", for the revision of each row) | 8c70f54 to e9c394f |
-| 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +609 ps, 1,255,107 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d72ea7f |
+| 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +607 ps, 1,263,796 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d3b7052 |
 | gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 5c236cc) | every event and record of the four `gatesim_*_small` stimuli matched the model, with L1As and o_busy, saturated towers, lane faults, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | 33663d3 |
 | known outputs after reset from X | `make gatesim-reset` (same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | 33663d3 |
 
@@ -120,13 +120,14 @@ harness gave the same logs as in that run at both grids.
 
 The units are laid out at 16 x 24, by submodule where a unit is large
 (implementation notes, sections "Units and cuts" and "Layout results"). Of
-the 26 runs of `syn/pnr_runs.txt`, 21 pass and `readout` fails (`make pnr`,
+the 26 runs of `syn/pnr_runs.txt`, 22 pass and `readout` fails (`make pnr`,
 figures from `make pnr-report`). A pass routes every net with no DRC
 violation and no negative slack at the WC or BC corner. Slacks are in ps,
 and cells are standard cells after routing, fillers excluded. The RTL of
-every run is that of this revision, but for the PSLVERR gate of zvj_regs,
-which `regs` predates. The runs of the table but `iso_table` were made with a
-hold margin of 20 ps or less, before it went to 25 ps.
+every run is that of this revision but for an assertion of zvj_lane_count,
+which synthesis does not read. The runs of the table but `iso_table`,
+`sort_clu` and `regs` were made with a hold margin of 20 ps or less, before
+it went to 25 ps.
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
@@ -144,10 +145,11 @@ hold margin of 20 ps or less, before it went to 25 ps.
 | `sort_jet_rank` | 14,896 | 46 % | +426.5 | +288.1 | d72ea7f |
 | `sort_clu_net` | 23,859 | 47 % | +1,003.5 | +16.0 | 69048af |
 | `mht_vector` | 27,728 | 46 % | +286.9 | +21.5 | 269dfb1 |
-| `regs` | 8,084 | 47 % | +691.5 | +38.4 | d50b7cf |
+| `regs` | 8,042 | 46 % | +674.6 | +39.3 | ef0f95c |
 | `calib` | 44,148 | 46 % | +634.0 | +15.3 | 5c236cc |
 | `eg_tau_iso` | 20,113 | 33 % | +1,154.5 | +12.0 | 5c236cc |
 | `iso_table` | 18,527 | 46 % | +454.8 | +41.9 | e9c394f |
+| `sort_clu` | 25,618 | 46 % | +683.6 | +29.9 | d3b7052 |
 | `readout` (fails) | 36,815 and 4 macros | 31 % | +912.6 | -6.7 | 6306c94 |
 | `jet_glue` | 664 | 24 % | +1,421.4 | +36.0 | 1a1642a |
 | `eg_tau_glue` | 792 | 24 % | +1,468.5 | +34.0 | 1a1642a |
@@ -156,12 +158,10 @@ hold margin of 20 ps or less, before it went to 25 ps.
 ## Known issues
 
 - The layout is not complete, so `make pnr-report` fails. `jet_window`,
-  `eg_tau_window`, `sort_jet` and `sort_clu` have not been made. At 43,462,
-  38,171, 39,517 and 32,590 cells after synthesis, each needs more memory
-  to route than `readout`, which took 15 GB. The two windows hold no
-  submodule, so splitting them needs an RTL change, and `sort_jet` needs its
-  running lists in modules of their own (implementation notes, section
-  "Units and cuts").
+  `eg_tau_window` and `sort_jet` have not been made. At 43,462, 38,171 and
+  39,517 cells after synthesis, each needs about 10 to 12 GB and two hours
+  to route, as `sort_clu` (32,590 cells, 9.1 GB, 1 hour 50 minutes) and
+  `calib` (44,148 cells, 12.1 GB) did, so one is made at a time.
 - `readout` misses hold at BC by 6.7 ps (TNS -13.0 ps) in its first attempt,
   at the write-data pins of the object ring macros. The hold margin has
   since gone from 10 to 25 ps, because nothing repairs hold after detailed
@@ -169,10 +169,6 @@ hold margin of 20 ps or less, before it went to 25 ps.
 - The glue runs lay out the cells at the parent's own level but not its
   wiring between submodules and ports, and paths through a cut instance are
   timed only in pieces against the port budget.
-- The whole-chip synthesis (`make synth`) is of the RTL from before the
-  tables moved into zvj_calib and zvj_eg_tau. A run on revision 5c236cc was
-  stopped unfinished after 1 hour 45 minutes, to leave memory for two
-  layouts in detailed routing.
 - The gate-level netlist is of revision 5c236cc. Since then the RTL has
   changed only in zvj_regs, where `o_pslverr` is now gated with `o_pready`.
   Resets in flight, table writes under traffic, counter saturation and the
