@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <fstream>
 #include <numeric>
+#include <set>
 #include <iostream>
 #include <sstream>
 #include <type_traits>
@@ -55,6 +56,14 @@ double unit_draw(Rng& rng) { return static_cast<double>(rng() >> 11) * 0x1.0p-53
 // Crossing phase of generated L1As, four cycles after the last frame beat of
 // a frame that starts a crossing, so ring boundaries never share its cycle.
 constexpr uint64_t kL1aPhase = (kTrailerSlot + kSpecLatency + 4) % kCrossingCycles;
+
+// Required outcomes that their own reports judge
+const std::set<std::string> kReportedApart = {
+    "isolation",     "isolation_split",  "isolation_share", "isolation_entries", "races",
+    "bit_races",     "table_boundaries", "reset_offsets",   "link_corners",      "calib_corners",
+    "frame_extremes", "seed_ties",       "isolation_edges", "ring_edges",        "busy_thresholds",
+    "reset_words",   "held_ends",        "expiry_live",     "apb_resets",        "busy_reaction",
+    "reset_matches"};
 
 }  // namespace
 
@@ -600,7 +609,7 @@ void Bench::note_reset(uint64_t cycle, bool rst_n, bool opened) {
 }
 
 void Bench::report_reset_offsets() {
-  const bool required = std::find(required_.begin(), required_.end(), "reset_offsets") != required_.end();
+  const bool required = requires_outcome("reset_offsets");
   if (!required && !offset_resets_) return;
 
   const int span = kTrailerSlot + kSpecLatency;
@@ -1078,16 +1087,12 @@ void Bench::note_ring_edge(uint32_t bx, uint64_t now) {
 // resets on every record word, o_busy at both sides of every threshold, and
 // held first and last record words
 void Bench::report_readout_edges() {
-  const auto required = [&](const char* name) {
-    return std::find(required_.begin(), required_.end(), name) != required_.end();
-  };
-
   static const char* const kEdges[kRingEdges] = {"its own frame at the last beat", "the frame 120 older at the last beat",
                                                 "the frame 128 older at the first beat"};
   uint64_t edges = 0;
   for (const auto& counts : ring_edges_) edges += counts[0] + counts[1];
   std::string missing;
-  for (int edge = 0; edge < kRingEdges && (edges || required("ring_edges")); ++edge) {
+  for (int edge = 0; edge < kRingEdges && (edges || requires_outcome("ring_edges")); ++edge) {
     const auto& counts = ring_edges_[edge];
     const auto& wrap = ring_edges_wrap_[edge];
     std::printf("zvj_sim: ring boundaries: L1As for %s in its cycle %llu (%llu at the wrap), in the cycle after %llu "
@@ -1098,24 +1103,24 @@ void Bench::report_readout_edges() {
       if (counts[offset] < 4 || !wrap[offset])
         missing += std::string(missing.empty() ? "" : ", ") + kEdges[edge] + (offset ? " (cycle after)" : " (its cycle)");
   }
-  if (required("ring_edges") && !missing.empty())
+  if (requires_outcome("ring_edges") && !missing.empty())
     fail_interface("fewer than 4 L1As or none at the ring wrap for " + missing);
 
   const auto& expiry = expiry_edges_;
-  if (expiry[0][0] + expiry[0][1] + expiry[1][0] + expiry[1][1] || required("expiry_live"))
+  if (expiry[0][0] + expiry[0][1] + expiry[1][0] + expiry[1][1] || requires_outcome("expiry_live"))
     std::printf("zvj_sim: ring age: L1As in its last cycle %llu (%llu with a frame beat on o_gt), in the cycle after "
                 "%llu (%llu with a frame beat)\n",
                 static_cast<unsigned long long>(expiry[0][0] + expiry[0][1]),
                 static_cast<unsigned long long>(expiry[0][1]),
                 static_cast<unsigned long long>(expiry[1][0] + expiry[1][1]),
                 static_cast<unsigned long long>(expiry[1][1]));
-  if (required("expiry_live"))
+  if (requires_outcome("expiry_live"))
     for (int offset = 0; offset < 2; ++offset)
       if (expiry[offset][0] + expiry[offset][1] < 20 || expiry[offset][1] < 3)
         fail_interface(std::string("fewer than 20 L1As, or 3 with a frame beat, in ") +
                        (offset ? "the cycle after the ring age" : "the last cycle of the ring age"));
 
-  if (required("busy_thresholds")) {
+  if (requires_outcome("busy_thresholds")) {
     std::string levels;
     std::string line;
     for (uint32_t threshold = 0; threshold < busy_edges_.size(); ++threshold) {
@@ -1130,7 +1135,7 @@ void Bench::report_readout_edges() {
   }
 
   const auto& held = apb_resets_;
-  if (required("apb_resets") || held[0][0] + held[0][1] + held[0][2] + held[1][0] + held[1][1] + held[1][2]) {
+  if (requires_outcome("apb_resets") || held[0][0] + held[0][1] + held[0][2] + held[1][0] + held[1][1] + held[1][2]) {
     std::printf("zvj_sim: APB across a reset, reads and writes: set up before it and held %llu and %llu, set up in it "
                 "and held %llu and %llu, set up in its last cycle %llu and %llu\n",
                 static_cast<unsigned long long>(held[0][0]), static_cast<unsigned long long>(held[1][0]),
@@ -1139,11 +1144,11 @@ void Bench::report_readout_edges() {
     bool few = false;
     for (const auto& kind : held)
       for (uint64_t count : kind) few |= count < 5;
-    if (required("apb_resets") && few)
+    if (requires_outcome("apb_resets") && few)
       fail_interface("fewer than 5 APB reads or writes of a kind across a reset");
   }
 
-  if (required("busy_reaction")) {
+  if (requires_outcome("busy_reaction")) {
     std::string line;
     bool few = false;
     for (uint32_t threshold = 0; threshold < 4; ++threshold) {
@@ -1154,7 +1159,7 @@ void Bench::report_readout_edges() {
     if (few) fail_interface("fewer than 3 L1As at the end of the busy reaction for a BUSY_THRESHOLD of 0 to 3");
   }
 
-  if (required("reset_matches")) {
+  if (requires_outcome("reset_matches")) {
     std::string line;
     std::string offsets;
     for (size_t offset = 1; offset < reset_matches_.size(); ++offset) {
@@ -1165,7 +1170,7 @@ void Bench::report_readout_edges() {
     if (!offsets.empty()) fail_interface("no reset " + offsets + " cycles after an L1A that found a slot");
   }
 
-  if (required("reset_words")) {
+  if (requires_outcome("reset_words")) {
     std::string words;
     uint64_t fewest = UINT64_MAX;
     for (int word = 0; word < kRecordWords; ++word) {
@@ -1179,11 +1184,11 @@ void Bench::report_readout_edges() {
     if (!words.empty()) fail_interface("no reset with TREADY low and high on record words " + words);
   }
 
-  if (first_holds_ || last_holds_ || required("held_ends"))
+  if (first_holds_ || last_holds_ || requires_outcome("held_ends"))
     std::printf("zvj_sim: records with word 0 held by TREADY %llu, with the last word held %llu, of %llu\n",
                 static_cast<unsigned long long>(first_holds_), static_cast<unsigned long long>(last_holds_),
                 static_cast<unsigned long long>(records_done_));
-  if (required("held_ends") && (first_holds_ < 20 || last_holds_ < 20))
+  if (requires_outcome("held_ends") && (first_holds_ < 20 || last_holds_ < 20))
     fail_interface("fewer than 20 records with word 0 and the last word held by TREADY");
 }
 
@@ -1257,7 +1262,7 @@ void Bench::tally_isolation(const Expected& entry) {
 // of both tables, and in every eta bin among clusters that reach ET bin 15
 // by the clamp. The entry is the one the model judged the cluster by.
 void Bench::report_isolation_entries() {
-  if (std::find(required_.begin(), required_.end(), "isolation_entries") == required_.end()) return;
+  if (!requires_outcome("isolation_entries")) return;
   const char* names[2] = {"e/gamma", "tau"};
   for (int kind = 0; kind < 2; ++kind) {
     const auto both = [](const EntryOutcomes& outcomes) { return outcomes.isolated && outcomes.not_isolated; };
@@ -1541,11 +1546,11 @@ void Bench::tally_limits(const Expected& entry) {
 // Corners are printed when reached, and a required family fails the run
 // unless each of its corners was reached at least once
 void Bench::report_limits() {
-  const bool link = std::find(required_.begin(), required_.end(), "link_corners") != required_.end();
-  const bool calib = std::find(required_.begin(), required_.end(), "calib_corners") != required_.end();
-  const bool frame = std::find(required_.begin(), required_.end(), "frame_extremes") != required_.end();
-  const bool ties = std::find(required_.begin(), required_.end(), "seed_ties") != required_.end();
-  const bool edges = std::find(required_.begin(), required_.end(), "isolation_edges") != required_.end();
+  const bool link = requires_outcome("link_corners");
+  const bool calib = requires_outcome("calib_corners");
+  const bool frame = requires_outcome("frame_extremes");
+  const bool ties = requires_outcome("seed_ties");
+  const bool edges = requires_outcome("isolation_edges");
 
   const std::array<uint64_t, kLinkCorners>& link_counts = link_.corners();
   for (int corner = 0; corner < kLinkCorners; ++corner) {
@@ -1575,9 +1580,9 @@ void Bench::report_limits() {
 
 void Bench::report_isolation() {
   static constexpr uint64_t kIsolationShare = 30;
-  const bool required = std::find(required_.begin(), required_.end(), "isolation") != required_.end();
-  const bool split = std::find(required_.begin(), required_.end(), "isolation_split") != required_.end();
-  const bool share = std::find(required_.begin(), required_.end(), "isolation_share") != required_.end();
+  const bool required = requires_outcome("isolation");
+  const bool split = requires_outcome("isolation_split");
+  const bool share = requires_outcome("isolation_share");
   for (int kind = 0; kind < 2; ++kind) {
     const IsolationCount& count = isolation_[kind];
     const bool both = required || split || share || split_required_[kind];
@@ -1613,7 +1618,7 @@ void Bench::report_isolation() {
 // kBoundaryMinimum writes in every class whose boundary user's result
 // depends on the write.
 void Bench::report_table_aims() {
-  const bool required = std::find(required_.begin(), required_.end(), "table_boundaries") != required_.end();
+  const bool required = requires_outcome("table_boundaries");
   uint64_t aimed = 0;
   for (const auto& kind : boundaries_)
     for (const BoundaryCount& count : kind) aimed += count.aimed;
@@ -1649,7 +1654,7 @@ void Bench::report_table_aims() {
 // cycle, each kRaceMinimum times, and lose an increment to a clear in the
 // same cycle.
 void Bench::report_counter_reads() {
-  const bool required = std::find(required_.begin(), required_.end(), "races") != required_.end();
+  const bool required = requires_outcome("races");
   const auto few = [](uint64_t count) { return count < kRaceMinimum; };
   uint64_t cleared = 0;
   std::string missing;
@@ -1691,7 +1696,7 @@ void Bench::report_counter_reads() {
 // wait states, and meet every STICKY cause with a W1C write in the cycle
 // before its set, in the same cycle and in the cycle after.
 void Bench::report_flag_reads() {
-  const bool required = std::find(required_.begin(), required_.end(), "bit_races") != required_.end();
+  const bool required = requires_outcome("bit_races");
   static const char* const kEdges[kStatusEdges] = {"STATUS.FRAME_OPEN rise", "STATUS.FRAME_OPEN fall",
                                                    "STATUS.BUSY rise", "STATUS.BUSY fall"};
   const FlagReads& sticky = regs_.sticky_reads();
@@ -1852,13 +1857,7 @@ int Bench::finish() {
   if (!write_cycles_.empty())
     fail_interface(std::to_string(write_cycles_.size()) + " aimed register writes lie beyond the run");
   for (const std::string& name : required_) {
-    if (name == "isolation" || name == "isolation_split" || name == "isolation_share" ||
-        name == "isolation_entries" || name == "races" || name == "bit_races" || name == "table_boundaries" ||
-        name == "reset_offsets" || corner_outcome(name) || name == "link_corners" || name == "calib_corners" ||
-        name == "frame_extremes" || name == "seed_ties" || name == "isolation_edges" || name == "ring_edges" ||
-        name == "busy_thresholds" || name == "reset_words" || name == "held_ends" || name == "expiry_live" ||
-        name == "apb_resets" || name == "busy_reaction" || name == "reset_matches")
-      continue;
+    if (kReportedApart.count(name) || corner_outcome(name)) continue;
     const auto found = reached.find(name);
     if (found == reached.end())
       fail_interface("unknown outcome '" + name + "' in --require");

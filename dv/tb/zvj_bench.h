@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <memory>
 
 #include "Vzvj_top.h"
@@ -96,6 +97,9 @@ class Bench {
   void check_accuracy(const Expected& entry);
   void tally(const Expected& entry);
   void tally_isolation(const Expected& entry);
+  bool requires_outcome(const std::string& name) const {
+    return std::find(required_.begin(), required_.end(), name) != required_.end();
+  }
   bool corners_required() const;
   static bool corner_outcome(const std::string& name);
   void tally_corners(const Expected& entry);

@@ -182,7 +182,7 @@ void Bench::tally_corners(const Expected& entry) {
 
 void Bench::report_corners() {
   for (const auto& group : kCornerGroups) {
-    const bool required = std::find(required_.begin(), required_.end(), group.first) != required_.end();
+    const bool required = requires_outcome(group.first);
     if (!required) continue;
     std::string counts, missing;
     for (const std::string& name : group.second) {
