@@ -59,7 +59,7 @@ module zvj_lane_count #(
   // still holds power-up values in the first cycle after a one-cycle reset.
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !($past(i_rst_n) && $past(i_rst_n, 2)) || o_count == COUNT_W'($past($countones(i_bits), 2)));
+      !($past(i_rst_n) && $past(i_rst_n, 2)) || o_count == COUNT_W'($unsigned($past($countones(i_bits), 2))));
 `endif
 
 endmodule
