@@ -477,12 +477,11 @@ Gate-level runs
 ---------------
 
 ``make gatesim`` uses the 16 x 24 netlist of zvj_top
-(``make gatesim-synth``). We synthesized it on revision 5c236cc, with the
-gain, tower-mask and isolation tables in zvj_calib and zvj_eg_tau, and it
-has 547,472 cells, 4 of them RAM macros. The runs below were made on
-revision 33663d3, which changed only the compare stimulus and its checks, so
-its RTL, flow configuration, SDC and synthesis script are those of the
-netlist. Every step ran at nice 10 on at most two cores beside three layouts.
+(``make gatesim-synth``). We made the whole target on revision d3b7052,
+whose RTL is that of the current revision but for an assertion of
+zvj_lane_count, which synthesis does not read. The netlist has 550,347 cells,
+4 of them RAM macros. Every step ran at nice 5 beside a layout and the
+whole-chip synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -493,24 +492,24 @@ netlist. Every step ran at nice 10 on at most two cores beside three layouts.
      - peak memory
    * - synthesis
      - ``make gatesim-synth``
-     - 58 min
-     - 2.35 GiB
+     - 52 min
+     - 2.36 GiB
    * - Verilator build of netlist and harness
      - ``make gatesim-compare``
-     - 32 min
-     - 1.85 GiB
+     - 21 min
+     - 2.07 GiB
    * - each compare run
      - ``make gatesim-compare``
-     - 16 to 40 s
+     - 14 to 31 s
      - 0.03 GiB
    * - Icarus compile
      - ``make gatesim-reset``
-     - 2.0 min
-     - 5.79 GiB
+     - 2.9 min
+     - 5.81 GiB
    * - each Icarus run
      - ``make gatesim-reset``
-     - 2.7 min
-     - 2.03 GiB
+     - 1.6 to 1.7 min
+     - 2.04 GiB
 
 ``make gatesim-compare`` runs the harness on the netlist with the
 platform's combinational cell models, the RAM macro models and the plain
@@ -518,9 +517,8 @@ flop of ``dv/gatesim/zvj_gate_flop.v``. A whole-netlist Verilator build
 holds about 5 GB before it starts code generation and did not finish in 30
 minutes. ``dv/gatesim/split_netlist.py`` therefore writes one file per
 module, and every module of 20,000 cells or more is built alone as a
-Verilator library, two at a time. This netlist gives 12 such blocks of
-20,486 to 91,493 cells and leaves 90,130 cells at the top. The top and the
-harness took 10 minutes of the build.
+Verilator library, two at a time. The netlist of revision d3b7052 gives 11
+such blocks.
 
 The target makes four runs, each with the arguments of the RTL test of the
 same name, so that ``make test`` notices when a stimulus stops reaching its

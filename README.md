@@ -113,8 +113,8 @@ harness gave the same logs as in that run at both grids.
 | sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | e9c394f |
 | mutants | `make mutants-all`, `make mutants` | 82 rows, at least two in every RTL file with logic but zvj_jet, zvj_sort_rank and zvj_sort_net: 70 killed, 9 proved equivalent, 2 waived, 1 listed as a known issue (verification notes, section "Mutants", for the revision of each row) | 8c70f54 to e9c394f |
 | 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +607 ps, 1,263,796 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d3b7052 |
-| gate-level netlist equal to the model | `make gatesim-compare` (16 x 24 netlist of revision 5c236cc) | every event and record of the four `gatesim_*_small` stimuli matched the model, with L1As and o_busy, saturated towers, lane faults, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | 33663d3 |
-| known outputs after reset from X | `make gatesim-reset` (same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | 33663d3 |
+| gate-level netlist equal to the model | `make gatesim` (`gatesim-compare`, 16 x 24 netlist) | every event and record of the four `gatesim_*_small` stimuli matched the model, with L1As and o_busy, saturated towers, lane faults, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | d3b7052 |
+| known outputs after reset from X | `make gatesim` (`gatesim-reset`, same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | d3b7052 |
 
 ## Layout
 
@@ -169,10 +169,8 @@ it went to 25 ps.
 - The glue runs lay out the cells at the parent's own level but not its
   wiring between submodules and ports, and paths through a cut instance are
   timed only in pieces against the port budget.
-- The gate-level netlist is of revision 5c236cc. Since then the RTL has
-  changed only in zvj_regs, where `o_pslverr` is now gated with `o_pready`.
-  Resets in flight, table writes under traffic, counter saturation and the
-  register races have run only on the RTL.
+- Resets in flight, table writes under traffic, counter saturation and the
+  register races have run only on the RTL, not on the gate-level netlist.
 - `bit_race` and `counter_race` aim their reads with the harness's own
   delays, so their race counts are counted on the harness's timeline.
   FRAME_OPEN is not read while CTRL.ENABLE or the lane enables change.
