@@ -313,7 +313,7 @@ the node's crossings.
        an L1A up to 200 cycles after its last beat.
      - ``readout_expiry_long_small``
    * - ``expiry_live``
-     - Frames 66 to 118 cycles apart, so slots expire while the ring is
+     - Frames with gaps of 48 to 100 cycles, so slots expire while the ring is
        still written. Each frame gets an L1A in the last cycle of its ring
        age or the cycle after it, and one in four an earlier one as well,
        which makes the later L1A a duplicate or finds the slot expired.
@@ -552,7 +552,7 @@ scenarios of other tests.
      - the same one below the largest values, so only towers saturated in
        both parts seed jets and tau clusters and count in the total ET
    * - ``readout_latency_500_small``
-     - ``expiry_live`` frames, 66 to 118 cycles apart, so that a trigger
+     - ``expiry_live`` frames, 66 to 118 cycles apart at 16 x 24, so that a trigger
        latency of 500 crossings stays inside the ring, with L1As from the
        upstream on every crossing at that latency and a DAQ sink stalled in
        85 % of the cycles. The upstream goes on for 4 crossings after
@@ -596,8 +596,9 @@ given more than once, and an unknown name fails the run.
      - a reset starts in a cycle with each of the 21 record words on the
        DAQ port, once with TREADY low and once with it high
    * - ``busy_reaction``
-     - for each BUSY_THRESHOLD from 0 to 3, at least 3 rounds send the last
-       L1A that their reaction allows
+     - for each BUSY_THRESHOLD from 0 to 3, at least 3 rounds end with the
+       model's derandomizer full and, only in the late scenario, one
+       overflow
    * - ``apb_resets``
      - at least 5 reads and 5 writes complete in each of three ways: set up
        before a reset and held across it, set up inside a reset and held,

@@ -1155,8 +1155,9 @@ void Bench::report_readout_edges() {
       line += " " + std::to_string(threshold) + ":" + std::to_string(reaction_limits_[threshold]);
       few |= reaction_limits_[threshold] < 3;
     }
-    std::printf("zvj_sim: L1As at the end of the busy reaction, by BUSY_THRESHOLD:%s\n", line.c_str());
-    if (few) fail_interface("fewer than 3 L1As at the end of the busy reaction for a BUSY_THRESHOLD of 0 to 3");
+    std::printf("zvj_sim: rounds that filled the derandomizer at the end of the busy reaction, by BUSY_THRESHOLD:%s\n",
+                line.c_str());
+    if (few) fail_interface("fewer than 3 rounds filled the derandomizer at the end of the busy reaction for a BUSY_THRESHOLD of 0 to 3");
   }
 
   if (requires_outcome("reset_matches")) {

@@ -66,6 +66,7 @@ class Bench {
   void fail(const std::string& text) { fail_interface(text); }
   bool record_open() const { return record_word_ > 0; }
   size_t records_waiting() const { return records_.size(); }
+  uint64_t overflows() const { return outcomes_[kOverflow]; }
   int record_word_shown() const;  // word of the front record on the DAQ port in this cycle, -1 for none
   uint64_t reset_word_hits(int word, bool ready) const { return reset_words_[word][ready]; }
   std::optional<uint64_t> last_match_l1a() const { return last_match_l1a_; }  // latest L1A that found a slot to copy
@@ -252,7 +253,7 @@ class Bench {
 
   // BUSY REACTION
   bool overflow_forbidden_ = false;
-  std::array<uint64_t, 16> reaction_limits_{};  // L1As at the longest reaction, by BUSY_THRESHOLD
+  std::array<uint64_t, 16> reaction_limits_{};  // rounds at the longest reaction, by BUSY_THRESHOLD
 
   // RESETS ON A RECORD, by word on the port and TREADY in the first reset cycle
   std::array<std::array<uint64_t, 2>, kRecordWords> reset_words_{};

@@ -612,10 +612,13 @@ class Scenario {
       const uint32_t unused = static_cast<uint32_t>(rng_()) & 0xF000F000;
       bench_.apb_write(bench_.cycle(), reg::kGain + 4 * eta, em[eta] | (had[eta] << 16) | unused);
     }
+    // One ring keeps every tower, so that a whole ring can fall below
+    // PU_THRESHOLD at 72 phi as well
+    const int open_ring = random_eta();
     for (int word = 0; word < 2 * kNPhi; ++word) {
       uint32_t mask = 0;
       for (int bit = 0; bit < 32; ++bit)
-        if (uniform(rng_, 6) == 0) mask |= 1u << bit;
+        if (uniform(rng_, 6) == 0 && 32 * (word % 2) + bit != open_ring) mask |= 1u << bit;
       if (32 * (word % 2) < kNEta) bench_.apb_write(bench_.cycle(), reg::kTowerMask + 4 * word, mask);
     }
     bench_.apb_write(bench_.cycle(), reg::kCtrl, 1);
@@ -1166,8 +1169,8 @@ class Scenario {
     cursor_ = send_spaced_l1as(asks).second + 100;
   }
 
-  // Frames 66 to 118 cycles apart, so slots expire while the ring is still
-  // written. Each frame is asked for in the last cycle of its ring age or
+  // Gaps of 48 to 100 cycles between frames, so slots expire while the ring
+  // is still written. Each frame is asked for in the last cycle of its ring age or
   // the cycle after it, and one in four earlier as well, so that the later
   // L1A is a duplicate or finds the slot expired. Every other frame is placed
   // so that one of its beats on o_gt meets the next such L1A still ahead.
@@ -1197,8 +1200,8 @@ class Scenario {
   }
 
   // Frames back to back, so ring writes fill 5 cycles of every frame
-  // length, and bursts of one to six L1As 11 cycles apart, the fastest the
-  // interface allows, with 11 to 70 cycles between bursts. Each L1A asks for
+  // length, and bursts of one to four L1As 11 cycles apart, the fastest the
+  // interface allows, with 11 to 311 cycles between bursts. Each L1A asks for
   // the oldest frame not yet asked for that has left and is less than 100
   // frames old, so matches and their copies meet the ring writes at every
   // phase, and records queue behind each other.
@@ -1381,8 +1384,8 @@ class Scenario {
       for (int wait = 0; wait < 10; ++wait) step();
 
       bench_.hold_daq(UINT64_MAX);
+      const uint64_t overflows = bench_.overflows();
       std::optional<uint64_t> seen;
-      uint64_t last = 0;
       uint64_t next = bench_.cycle();
       for (;;) {
         lead();
@@ -1395,13 +1398,17 @@ class Scenario {
           if (unasked.empty() || unasked.front().last_beat >= now) break;
           bench_.l1a(now, unasked.front().bx);
           unasked.pop_front();
-          last = now;
           next = now + kCrossingCycles;
         }
         bench_.run_to(now + 1);
       }
-      if (seen && last + kCrossingCycles >= *seen + reaction) bench_.note_reaction_limit(threshold);
       for (int wait = 0; wait < 30; ++wait) step();
+
+      // The round reached the limit when the model's derandomizer is full
+      // and only the late L1A overflowed
+      if (seen && bench_.records_waiting() == kDerandomizerEntries &&
+          bench_.overflows() == overflows + (late ? 1 : 0))
+        bench_.note_reaction_limit(threshold);
       bench_.hold_daq(0);
     }
   }
@@ -2014,7 +2021,7 @@ class Scenario {
     const int phi = random_lane();
     const uint32_t seed = uniform(rng_, std::max<uint32_t>(thr.pu_threshold, 30), 300);
     put_et(in, eta, phi, seed);
-    thr.jet_seed = seed - uniform(rng_, 0, 1);
+    thr.jet_seed = seed;
     put_et(in, (eta + kNEta / 2) % kNEta, (phi + kNPhi / 2) % kNPhi, thr.pu_threshold);
 
     std::vector<std::pair<int, int>> slots;
@@ -2378,15 +2385,15 @@ class Scenario {
   // In turn the four mirror kinds, an event whose sums cancel exactly (empty,
   // opposite lanes or lanes a third of a turn apart), a saturated half ring
   // along an axis, the largest MET the grid can make, and saturated jets in
-  // every fifth column on two or three lanes five apart, an MHT several
-  // times larger
+  // every fifth column on two or three lanes five apart (five lanes at 72
+  // phi), an MHT several times larger
   void met_axes() {
     for (int event = 0; event < options_.events; ++event) {
       zvj::EventIn in = blank();
       const int kind = event % 7;
       if (kind == 6) {
         const int phi = random_lane();
-        const int lanes = static_cast<int>(uniform(rng_, 2, 3));
+        const int lanes = kNPhi >= 72 ? 5 : static_cast<int>(uniform(rng_, 2, 3));
         for (int eta = 0; eta < kNEta; eta += 5)
           for (int lane = 0; lane < lanes; ++lane) zvj::build_saturated(in, eta, (phi + 5 * lane) % kNPhi, true, true);
         send(plan(in), random_gap());

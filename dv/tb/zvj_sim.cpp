@@ -88,9 +88,9 @@ Checks and reports:
                            on o_gt), apb_resets (5 APB reads and 5
                            writes set up before a reset and held across
                            it, set up inside it, and set up in its last
-                           cycle), busy_reaction (the last L1A that the
-                           busy reaction allows, for BUSY_THRESHOLD 0 to 3,
-                           3 of each), reset_matches (a reset 1 to 15
+                           cycle), busy_reaction (for BUSY_THRESHOLD 0 to 3,
+                           3 rounds each that fill the derandomizer, with one
+                           overflow in the late scenario), reset_matches (a reset 1 to 15
                            cycles after an L1A that found a slot, every
                            offset),
                            link_corners, calib_corners, frame_extremes,
