@@ -179,11 +179,6 @@ it went to 25 ps.
 - Only the `isolation_entries` tests judge clusters by every isolation table
   entry, with no pile-up, no saturated tower, the reset gains and limits
   below 0x100.
-- `met_axes`, `calib_corners` and `busy_sweep` at 64 x 72 fail their own
-  required corners and are listed in `dv/tests/known_issues.txt`. The
-  scenarios were written for 16 x 24 and miss an MHT above the largest MET,
-  a ring with all 64 towers below PU_THRESHOLD, and the lower busy
-  thresholds at the full grid. Every frame of these runs matches the model.
 - The mutant m71 (the MET store written in every cycle but a MET capture)
   survives and is listed in `dv/tests/known_issues.txt`. It looks
   equivalent, because idle CORDIC slots carry the same MET and tag, but no
