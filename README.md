@@ -91,26 +91,22 @@ implementation notes (section "Flow").
 ## Measured results
 
 The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
-HOME) on revision e9c394f, where all 111 top-level tests pass. It took 37
-minutes beside a layout, with the mutant stage on one row per unit (17
-rows). Later revisions changed documents and the layout cut script, merged
-three copies of the harness loop that spaces L1As into one routine
-(15dc96b), and had the isolation counts take the limit the model judged
-each cluster by (8706175). The RTL and harness have not changed since
-8706175, and there the `make test` tests that use those parts of the
-harness gave the same logs as in that run at both grids.
+HOME) on revision cf16c7c, where all 154 top-level tests pass. It took 60
+minutes, beside a layout on five cores for its first 40 minutes, with the
+mutant stage on one row per unit (17 rows, 16 killed and m03 waived). Later
+revisions changed documents and the line numbers of two mutant rows only.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
-| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | e9c394f |
-| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered | e9c394f |
-| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | e9c394f |
-| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules | e9c394f |
-| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | e9c394f |
-| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.075 GeV (1.750 GeV against 1.675 GeV, `isolation_entries_small`), so every event is at least 0.178 GeV inside the limit. MHT stays at least 0.193 GeV inside it | e9c394f |
-| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,814), 100.0 % of branches (532), 32 of 32 cover points hit | e9c394f |
+| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | cf16c7c |
+| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered | cf16c7c |
+| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | cf16c7c |
+| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules | cf16c7c |
+| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | cf16c7c |
+| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.075 GeV (1.750 GeV against 1.675 GeV, `isolation_entries_small`), so every event is at least 0.178 GeV inside the limit. MHT stays at least 0.193 GeV inside it | cf16c7c |
+| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,814), 100.0 % of branches (532), 32 of 32 cover points hit | cf16c7c |
 | the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") | 5024039 |
-| sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | e9c394f |
+| sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | cf16c7c |
 | mutants | `make mutants-all`, `make mutants` | 82 rows, at least two in every RTL file with logic but zvj_jet, zvj_sort_rank and zvj_sort_net: 70 killed, 9 proved equivalent, 2 waived, 1 listed as a known issue (verification notes, section "Mutants", for the revision of each row) | 8c70f54 to e9c394f |
 | 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +607 ps, 1,263,796 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d3b7052 |
 | gate-level netlist equal to the model | `make gatesim` (`gatesim-compare`, 16 x 24 netlist) | every event and record of the four `gatesim_*_small` stimuli matched the model, with L1As and o_busy, saturated towers, lane faults, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | d3b7052 |
