@@ -1448,9 +1448,7 @@ void Bench::tally_limits(const Expected& entry) {
   // FRAME FIELDS
   for (const zvj::Jet& jet : out.jets) {
     const size_t index = static_cast<size_t>(jet.phi * kNEta + jet.eta);
-    uint32_t rho = 0;
-    for (int eta = std::max(0, jet.eta - 4); eta <= std::min(kNEta - 1, jet.eta + 4); ++eta) rho += cal.rho[eta];
-    const uint32_t subtract = (9 * rho + 8) >> 4;
+    const uint32_t subtract = zvj::jet_area(cal, jet.eta);
     if (!jet.sat && out.sum9[index] > subtract && out.sum9[index] - subtract > zvj::kJetEtMax)
       note("jet ET clamped without saturation");
     if (jet.eta == kNEta - 1 && jet.phi == kNPhi - 1) note("jet at the last eta and phi");
