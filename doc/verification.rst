@@ -1167,6 +1167,17 @@ and failed an equivalent row.
      - Yosys, two cycles
      - zvj_regs, ``write_en`` already carries ``i_rst_n``
      - not rerun
+   * - m03
+     - Yosys, two cycles, ``sat_valid_r`` unmatched
+     - zvj_calib at 16 x 24. In the cycle after reset the accumulator loads
+       ``event_sat_nxt``, which is 0 because its inputs are reset to 0, and
+       the event result and its pulse also need ``sat_last_r``, reset to 0
+     - 18 s
+   * - m25
+     - Yosys, two cycles, ``column_sat_r`` and ``event_sat_nxt`` unmatched
+     - zvj_calib at 16 x 24. The readers of ``event_sat_nxt`` load only while
+       ``sat_valid_r`` is high, which the same reset clears
+     - 18 s
    * - m51
      - Yosys, up to five cycles, lane counts and BX reference unmatched
      - zvj_link_rx at 16 x 24. The counts are stale for two cycles after
@@ -1199,16 +1210,18 @@ and failed an equivalent row.
      - 204 s
 
 The times are from one run of ``run.sh`` with ``MUTANT_JOBS=1``, beside
-layout runs on the same machine. Every proof added for m51, m54, m60, m64
-and m68 was also run on a mutant of the same lines that is not equivalent,
-and fails. The mutants were the lane count reset in every cycle, the beat
-valid without the first flag, the running lists swapped, the rank compare
-reversed (a counterexample at step 11) and the jet phi match dropped. The
-swapped lists and the dropped phi match left over a thousand cells unproven
-in ``equiv_simple`` and were stopped by the 900 s limit in
-``equiv_induct``. The m64 miter holds the outputs of both sides at zero in
-the reset cycle, because registers that the reset loads still hold their
-free initial values there.
+layout runs on the same machine. Every proof added for m03, m25, m51, m54,
+m60, m64 and m68 was also run on a mutant of the same lines that is not
+equivalent, and fails. The mutants were ``sat_valid_r`` and ``column_sat_r``
+held at 1, the lane count reset in every cycle, the beat valid without the
+first flag, the running lists swapped, the rank compare reversed (a
+counterexample at step 11) and the jet phi match dropped. m03 and m25
+applied together fail both proofs, each at the register that the other
+leaves unmatched. The swapped lists and the dropped phi match left over a
+thousand cells unproven in ``equiv_simple`` and were stopped by the 900 s
+limit in ``equiv_induct``. The m64 miter holds the outputs of both sides at
+zero in the reset cycle, because registers that the reset loads still hold
+their free initial values there.
 
 The m64 proof covers the two harness sizes only, not the 15 lanes and top
 12 of the product. The m54 proof runs the readout with 4 slots and 2
