@@ -50,9 +50,10 @@ Tests
 ``dv/tests/tests.txt`` holds one top-level test per line, with its name, the
 harness build and the arguments. ``make test`` runs them through
 ``dv/run_tests.sh``, which gives each test its line number as Verilator
-seed, stops it after an hour and writes its log to ``build/tests/``.
-``bash dv/run_tests.sh PATTERN`` runs only the tests whose names match the
-regular expression. The ``user_*`` tests are the command lines given for
+seed, stops it after an hour and writes its log to ``build/tests/``. It
+runs ``TEST_JOBS`` tests at a time (2 by default) and prints each line as
+its test ends. ``bash dv/run_tests.sh PATTERN`` runs only the tests whose
+names match the regular expression. The ``user_*`` tests are the command lines given for
 running the harness by hand.
 
 ``dv/tests/known_issues.txt`` lists tests, field groups and mutant rows that

@@ -1,4 +1,5 @@
 #!/usr/bin/env bash
+# usage: run_tests.sh [PATTERN], with TEST_JOBS tests at a time (2 by default)
 set -u
 cd "$(dirname "$0")/.."
 
@@ -6,42 +7,62 @@ tests=dv/tests/tests.txt
 known=dv/tests/known_issues.txt
 logs=build/tests
 pattern=${1:-.}
+jobs=${TEST_JOBS:-2}
 mkdir -p "$logs"
+rm -f "$logs"/*.result
 
-passed=0
-failed=0
-index=0
-
-while read -r name binary args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  index=$((index + 1))
-  [[ "$name" =~ $pattern ]] || continue
-
+# ONE TEST
+# Prints its line and leaves PASS, KNOWN or FAIL in its result file.
+run_one() {
+  local index=$1 name=$2 binary=$3
+  shift 3
+  local reason log status summary outcome line
   reason=$(awk -v test="$name" '$1 == "test" && $2 == test { $1 = ""; $2 = ""; sub(/^ +/, ""); print }' "$known")
   log="$logs/$name.log"
 
   # Each test gets its line number as Verilator seed, to start from its own random state.
-  # shellcheck disable=SC2086
-  timeout 3600 "build/$binary" $args --known-issues "$known" \
+  timeout 3600 "build/$binary" "$@" --known-issues "$known" \
     +verilator+rand+reset+2 +verilator+seed+$index >"$log" 2>&1 </dev/null
   status=$?
   summary=$(grep -hE "events passed|failures$" "$log" | sed 's/^zvj_sim: //' | paste -sd ';' | sed 's/;/, /g')
   [[ -n "$summary" ]] || summary="exit status $status, see $log"
 
   if [[ $status -eq 0 ]]; then
-    passed=$((passed + 1))
+    outcome=PASS
     if [[ -n "$reason" ]]; then
-      echo "FIXED  $name: $summary (listed as known: $reason)"
+      line="FIXED  $name: $summary (listed as known: $reason)"
     else
-      echo "PASS   $name: $summary"
+      line="PASS   $name: $summary"
     fi
   elif [[ -n "$reason" ]]; then
-    echo "KNOWN  $name: $summary ($reason)"
+    outcome=KNOWN
+    line="KNOWN  $name: $summary ($reason)"
   else
-    failed=$((failed + 1))
-    echo "FAIL   $name: $summary, log $log"
+    outcome=FAIL
+    line="FAIL   $name: $summary, log $log"
   fi
-done <"$tests"
+  echo "$outcome" >"$logs/$name.result"
+  echo "$line"
+}
 
+# ALL TESTS
+index=0
+asked=0
+while read -r name binary args; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  index=$((index + 1))
+  [[ "$name" =~ $pattern ]] || continue
+  asked=$((asked + 1))
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+  # shellcheck disable=SC2086
+  run_one "$index" "$name" "$binary" $args &
+done <"$tests"
+wait
+
+# SUMMARY
+# A test without a result file never finished, and counts as failed.
+passed=$(cat "$logs"/*.result 2>/dev/null | grep -c -e PASS)
+known_failed=$(cat "$logs"/*.result 2>/dev/null | grep -c -e KNOWN)
+failed=$((asked - passed - known_failed))
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]
