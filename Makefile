@@ -16,7 +16,7 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
 
-.PHONY: all ci lint elab test mutants mutants-all synth pnr pnr-report clean
+.PHONY: all ci lint elab test mutants synth pnr pnr-report clean
 
 all: test
 
@@ -57,12 +57,9 @@ test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check regs-header-
 	bash dv/run_tests.sh
 
 # MUTANTS
-# CI runs the subset of dv/mutants/subset.txt, mutants-all every row.
+# Every row of dv/mutants/mutants.tsv, MUTANT_JOBS at a time.
 mutants:
 	bash dv/mutants/run.sh
-
-mutants-all:
-	bash dv/mutants/run.sh --all
 
 # SYNTHESIS (full size) AND LAYOUT (units at 16 x 24), outside CI
 # RUN names lines of syn/pnr_runs.txt; without it every run is made or reported.

@@ -41,8 +41,7 @@ OPERATORS=$(printf '%s\n' "${operators[@]}")
 
 [ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
 
-# Rows whose line is gone have left the table, so numbering goes on from the
-# highest id ever used.
+# Rows never leave the table, so numbering goes on from its highest id.
 next_id=$(( $(tail -n +2 "$table" | cut -f 1 | tr -d m | sort -n | tail -n 1 | sed 's/^0*//') + 1 ))
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT

@@ -3,12 +3,11 @@
 # test named in its row. A mutant is killed when that test fails; a build
 # error or a wall-clock time-out is reported and is never a kill. A row with
 # a script in equiv/ is judged by that equivalence proof alone.
-# usage: run.sh [--all | ID...], the rows of subset.txt by default
+# usage: run.sh [ID...], every row by default
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
-subset=dv/mutants/subset.txt
 work=build/mutants
 mkdir -p "$work"
 if command -v ccache >/dev/null; then
@@ -156,58 +155,60 @@ export -f run_one test_command
 export root work
 
 # ROWS
-# The subset is the lowest-numbered row of every unit, the RTL files that
-# share the word after zvj_ in their name, and it must match the table.
-rule=$(awk -F '\t' 'NR > 1 { split($2, word, /[\/_.]/) } NR > 1 && !seen[word[3]]++ { print $1 }' "$table")
-if [ "${1:-}" = --all ]; then
-  ids=$(tail -n +2 "$table" | cut -f 1)
-  set_name="all $(echo "$ids" | wc -l) rows"
-elif [ $# -gt 0 ]; then
+# Rows with a proof start first, because the longest proofs outlast many
+# builds.
+if [ $# -gt 0 ]; then
   ids=$*
   set_name="rows $*"
 else
-  ids=$(grep -v '^#' "$subset")
-  if [ "$ids" != "$rule" ]; then
-    echo "mutants: $subset is not the lowest-numbered row of every unit in $table"
-    exit 1
-  fi
-  set_name="subset of $(echo "$ids" | wc -l) rows, $subset"
+  ids=$(tail -n +2 "$table" | cut -f 1)
+  set_name="all $(echo "$ids" | wc -l) rows"
 fi
 ids=" $(echo $ids) "
+proved=" $(ls dv/mutants/equiv | sed -n 's/^\(m[0-9]*\)[._].*/\1/p' | sort -u | tr '\n' ' ') "
 
 begin=$SECONDS
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
-  if [[ "$ids" == *" $id "* ]]; then
+for pass in proof test; do
+  tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
+    [[ "$ids" == *" $id "* ]] || continue
+    if [[ "$proved" == *" $id "* ]]; then kind=proof; else kind=test; fi
+    [ "$kind" = "$pass" ] || continue
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-  fi
+  done
 done | xargs -0 -n 6 -P "${MUTANT_JOBS:-2}" bash -c 'run_one "$@"' _ | sort | tee "$work/results.txt"
 
 # SUMMARY
 # A mutant that is neither killed nor proved equivalent must be waived with a
 # reason (at most two) or listed as a known issue until a test kills it.
+total=$(grep -c . "$work/results.txt")
 killed=$(grep -c ' KILLED ' "$work/results.txt")
 equivalent=$(grep -c ' EQUIVALENT ' "$work/results.txt")
-total=$(grep -c . "$work/results.txt")
-waived=$(tail -n +2 dv/mutants/waived.tsv | cut -f 1 | sort)
-known=$(awk '$1 == "mutant" { print $2 }' dv/tests/known_issues.txt | sort)
-echo "mutants ($set_name): $killed of $total killed, $equivalent proved equivalent, $((SECONDS - begin)) s with MUTANT_JOBS=${MUTANT_JOBS:-2}"
+waived_rows=$(tail -n +2 dv/mutants/waived.tsv | cut -f 1 | sort)
+known_rows=$(awk '$1 == "mutant" { print $2 }' dv/tests/known_issues.txt | sort)
 status=0
-if [ "$total" -ne "$(echo $ids | wc -w)" ]; then
-  echo "mutants: $total results for $(echo $ids | wc -w) rows asked for"
-  status=1
-fi
-if [ "$(echo "$waived" | grep -c .)" -gt 2 ]; then
-  echo "mutants: more than two waived"
-  status=1
-fi
+waived=0
+known=0
+open=0
 for id in $(grep -v -e ' KILLED ' -e ' EQUIVALENT ' "$work/results.txt" | awk '{ print $1 }'); do
-  if echo "$waived" | grep -qx "$id"; then
+  if echo "$waived_rows" | grep -qx "$id"; then
+    waived=$((waived + 1))
     echo "mutants: $id waived, $(awk -F '\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/waived.tsv)"
-  elif echo "$known" | grep -qx "$id"; then
+  elif echo "$known_rows" | grep -qx "$id"; then
+    known=$((known + 1))
     echo "mutants: $id not killed, listed as a known issue"
   else
+    open=$((open + 1))
     echo "mutants: $id not killed, not waived and not listed"
     status=1
   fi
 done
+echo "mutants ($set_name): $total run, $killed killed, $equivalent proved equivalent, $waived waived, $known known issues, $open open, $((SECONDS - begin)) s with MUTANT_JOBS=${MUTANT_JOBS:-2}"
+if [ "$total" -ne "$(echo $ids | wc -w)" ]; then
+  echo "mutants: $total results for $(echo $ids | wc -w) rows asked for"
+  status=1
+fi
+if [ "$(echo "$waived_rows" | grep -c .)" -gt 2 ]; then
+  echo "mutants: more than two waived"
+  status=1
+fi
 exit $status
