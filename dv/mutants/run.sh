@@ -20,7 +20,7 @@ fi
 # dv/tests/tests.txt on the 16 x 24 build unless the line names another.
 test_command() {
   case $1 in
-    jet_tb | sort_tb | cordic_tb | readout_tb)
+    jet_tb | sort_tb | cordic_tb | readout_tb | sums_tb)
       echo "build/$1/$1_small +verilator+rand+reset+2 +seed=1 +test=directed +events=60"
       ;;
     *)

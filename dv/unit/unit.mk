@@ -1,4 +1,4 @@
-# UNIT TESTBENCHES, zvj_jet, zvj_sort, zvj_cordic and zvj_readout
+# UNIT TESTBENCHES, zvj_jet, zvj_sort, zvj_cordic, zvj_readout and zvj_sums
 
 BUILD ?= build
 UNIT_DIR := dv/unit
@@ -17,6 +17,7 @@ UNIT_JET_RTL = rtl/zvj_pkg.sv $(call unit_list,zvj_jet)
 UNIT_SORT_RTL = rtl/zvj_pkg.sv $(call unit_list,zvj_sort)
 UNIT_CORDIC_RTL = rtl/zvj_pkg.sv $(call unit_list,zvj_cordic)
 UNIT_READOUT_RTL = rtl/zvj_pkg.sv $(call unit_list,zvj_readout)
+UNIT_SUMS_RTL = rtl/zvj_pkg.sv $(call unit_list,zvj_sums)
 
 # The CORDIC is built at the XY_W that zvj_sums gives it at each grid.
 UNIT_CORDIC_IN_W := 42
@@ -50,7 +51,8 @@ UNIT_BINS := $(BUILD)/jet_tb/jet_tb $(BUILD)/jet_tb/jet_tb_small \
   $(BUILD)/sort_tb/sort_tb $(BUILD)/sort_tb/sort_tb_small \
   $(BUILD)/cordic_tb/cordic_tb $(BUILD)/cordic_tb/cordic_tb_small \
   $(BUILD)/readout_tb/readout_tb $(BUILD)/readout_tb/readout_tb_small \
-  $(BUILD)/readout_tb/readout_tb_ring8
+  $(BUILD)/readout_tb/readout_tb_ring8 \
+  $(BUILD)/sums_tb/sums_tb $(BUILD)/sums_tb/sums_tb_small
 
 .PHONY: unit-build unit-test
 
@@ -88,6 +90,12 @@ $(BUILD)/readout_tb/readout_tb_ring8: $(UNIT_DIR)/readout_tb.cpp $(UNIT_TB_DEPS)
 	$(call unit_build,$@,$(BUILD)/obj_readout_tb/ring8,zvj_readout,\
 	  $(UNIT_SMALL) $(UNIT_READOUT_RING8:%=-DREADOUT_%),$<,\
 	  $(UNIT_READOUT_RING8:%=-G%) $(UNIT_READOUT_RTL))
+
+$(BUILD)/sums_tb/sums_tb: $(UNIT_DIR)/sums_tb.cpp $(UNIT_TB_DEPS) $(UNIT_SUMS_RTL)
+	$(call unit_build,$@,$(BUILD)/obj_sums_tb/full,zvj_sums,,$<,$(UNIT_SUMS_RTL))
+
+$(BUILD)/sums_tb/sums_tb_small: $(UNIT_DIR)/sums_tb.cpp $(UNIT_TB_DEPS) $(UNIT_SUMS_RTL)
+	$(call unit_build,$@,$(BUILD)/obj_sums_tb/small,zvj_sums,$(UNIT_SMALL),$<,$(UNIT_SUMS_RTL))
 
 # Every binary runs the directed list and random events at each seed. A run
 # fails on any mismatch, and the target fails when one run does.
