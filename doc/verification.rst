@@ -1048,6 +1048,46 @@ The harness does not check these rules of the interface specification:
   reaction in crossings is at most BUSY_THRESHOLD. The ``busy_reaction``
   scenarios check the rule at the cycle for BUSY_THRESHOLD 0 to 3.
 
+Unit testbenches
+----------------
+
+Five units have a Verilated testbench of their own in ``dv/unit/``, built at
+both grids. ``make test`` runs each with its directed list and with random
+events, at seeds 1 to 3. Expected values come from the reference model,
+and for the readout from the testbench's own model of the readout rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - testbench
+     - unit
+     - stimulus
+   * - ``jet_tb``
+     - zvj_jet
+     - calibrated columns and rho, jets checked against ``find_jets``
+   * - ``sort_tb``
+     - zvj_sort
+     - jet and cluster candidates at the densest spacing the finder rules
+       allow, lists checked against ``top_k``
+   * - ``cordic_tb``
+     - zvj_cordic
+     - vectors at the widths zvj_sums gives it, against ``cordic``
+   * - ``readout_tb``
+     - zvj_readout
+     - frames, L1As and DAQ stalls, also with a ring of 8 slots, records
+       checked against the frames and the readout rules
+   * - ``sums_tb``
+     - zvj_sums
+     - calibrated columns and jet candidates, sums checked against
+       ``compute_sums`` in every cycle from their load to the next event's
+
+``sums_tb`` drives random values into every data field of an invalid beat
+(tag, eta, towers and jet words) in four gaps of five, as the column stream
+allows, and keeps the beat before in the others, as link_rx does. Gaps
+between events are two beats in six events of ten and up to 122 beats in the
+rest.
+
 Coverage
 --------
 
@@ -1124,8 +1164,9 @@ lines of a file with ``shuf`` and applies the first operator of a fixed list
 that matches the line: a dropped reset or valid term, a flipped compare, an
 off-by-one bound or pipeline tap, a swapped logic or arithmetic operator and
 a flipped constant. It keeps the table at half control and half data, and
-the table is committed before any of its rows is run. A row leaves the
-table only if it does not build or its line is gone.
+the table is committed before any of its rows is run. Rows never leave the
+table. A row whose line has moved is found by its text, and a row whose job
+has moved to another line takes the same fault there.
 
 ``dv/mutants/run.sh`` applies each row to its own copy of the tree and runs
 its test. A build error or a wall-clock time-out is reported and is never a
@@ -1228,50 +1269,56 @@ The m64 proof covers the two harness sizes only, not the 15 lanes and top
 12 of the product. The m54 proof runs the readout with 4 slots and 2
 derandomizer entries, because the product rings do not fit in flip-flops.
 
-m63 (``OUT_SIZE < K`` made ``OUT_SIZE <= K`` in zvj_sort_net) left the
-table. Where ``OUT_SIZE`` equals ``K`` the mutant selects
-``o_list[K-1:K]``, which slang rejects. Verilator drops it with a SELRANGE
-warning, so the simulated mutant was the design itself and its test could
-not fail. A new draw from that file gives ``side_r[DEPTH]``, which is past
-the end of its array and does not elaborate either, so no row replaced m63
-and zvj_sort_net keeps one row.
+Some rows were drawn again or moved, and the faults they lost are back as
+rows of their own:
 
-Six more rows, m35, m36, m47, m61, m67 and m74, first read an element
-outside its array (a pipeline tap at ``[LAT]`` for ``[LAT-1]``, and in m61 a
-generate branch whose other side then indexes ``[AHEAD-1]`` at zero). They
-did not elaborate in slang, and Verilator built them with a warning, so
-their kills rested on its value for the out-of-range read. They were drawn
-again inside their arrays: the taps at ``[LAT-2]``, and m61 as
-``AHEAD <= 1``. The first redraw of m74, the event tag of
-zvj_sums_vector one stage early, survived ``met_accuracy_small``. It looks
-equivalent for the reason m71 does, because the column stream keeps the
-event's tag on the beats after its last column, so m74 taps the valid one
-stage early on the line above instead. ``run.sh`` now elaborates every
-mutant in slang at both grids before it builds it, and a row that fails
-there is reported as NOBUILD, which fails the run.
+* m35, m36, m47, m61, m67 and m74 first read an element outside its array
+  (a pipeline tap at ``[LAT]`` for ``[LAT-1]``, and in m61 a generate branch
+  whose other side then indexes ``[AHEAD-1]`` at zero). They did not
+  elaborate in slang, and Verilator built them with a warning, so their
+  kills rested on its value for the out-of-range read. They were drawn
+  again inside their arrays, the taps at ``[LAT-2]`` and m61 as
+  ``AHEAD <= 1``. The out-of-range forms are not legal designs and are not
+  in the table.
+* The first redraw of m74, the event tag of zvj_sums_vector one stage
+  early, survived ``met_accuracy_small``, and m74 was drawn again on the
+  valid tap of the line above. The tag fault is back as m87.
+* m02 (the empty flag of the event-info queue), m15 (the reset of the
+  cluster finder's column info) and m27 (PSLVERR loaded with PSEL in reset)
+  lost their lines when that logic moved. They are back with their first
+  ids on the lines that now do those jobs: the empty flag of zvj_fifo,
+  which the queue is built on, the reset of zvj_win_info, and the PREADY
+  gate of PSLVERR.
+* m63 (``OUT_SIZE < K`` made ``OUT_SIZE <= K`` in zvj_sort_net) is back with
+  its first fault. Where ``OUT_SIZE`` equals ``K`` it selects
+  ``o_list[K-1:K]``, which slang rejects. Verilator drops the assignment
+  with a SELRANGE warning, so its build is the design itself and no test
+  can fail. It is reported as NOBUILD and waived. A new draw from that
+  file gave ``side_r[DEPTH]``, past the end of its array, which does not
+  elaborate either and was not added.
 
-``make mutants`` (CI) runs the rows of ``dv/mutants/subset.txt``, the
-lowest-numbered row of every unit (the RTL files that share the word after
-``zvj_``), and ``make mutants-all`` runs every row. One row per file took
-13 minutes on two cores, too much of the CI budget. Mutant builds compile
-the harness at ``-O0`` (``SIM_OPT``), which about halves a build. A row that
-is neither killed nor proved equivalent fails the run unless it is waived in
-``dv/mutants/waived.tsv`` (two rows at most, each with its reason) or
-listed with its reason in ``dv/tests/known_issues.txt``. Rows that survived
-the test first named and were killed by a test added later name that test:
-m40 and m69 (``reset_sweep_small``) and m85 (``thresholds_small``, the only
-scenario that changes TAU_SEED between events).
+``make mutants`` (CI) runs every row, the rows with a proof first, and
+prints the number killed, proved equivalent, waived, listed as known and
+left open. Mutant builds compile the harness at ``-O0`` (``SIM_OPT``),
+which about halves a build. A row that is neither killed nor proved
+equivalent fails the run unless it is waived in ``dv/mutants/waived.tsv``
+(two rows at most, each with its reason) or listed with its reason in
+``dv/tests/known_issues.txt``. A row names the test that kills it. Rows
+that survived the test first named and were killed by a test added later
+name that test: m40 and m69 (``reset_sweep_small``), m85
+(``thresholds_small``, the only scenario that changes TAU_SEED between
+events), and m71 and m87 (``sums_tb``). The other rows of zvj_sums,
+zvj_sums_store, zvj_sums_tree and zvj_sums_vector were killed by
+``met_accuracy_small`` and now name ``sums_tb``, whose mutant builds take
+about 10 s against about a minute for the harness.
 
-m71 (the MET store written on every cycle but a MET capture) is the one
-known issue. It looks equivalent in the product. zvj_sums_vector gives the
-MET vector and its tag from the same column beat, and link_rx keeps the tag
-on the trailer beat and the beat after it, so the idle CORDIC slots after a
-MET capture write the same MET into the entry before its MHT capture. No
-test can show a difference. We checked this once with assertions in a copy
-of zvj_sums that is not kept in the tree. In ``met_accuracy_small``,
-``random_small_s4``, ``reset_sweep_small`` and ``link_chaos_small`` every
-first column came after at least two invalid beats, the tag changed only on
-a first column, and at each of the 2,164 MHT captures the entry that the
-mutant would hold equalled the design's. A proof would need that column
-stream rule as an input rule of zvj_sums and about 30 cycles of the vector
-sums and the CORDIC, and was not made.
+m71 (the MET store written on every cycle but a MET capture) and m87
+survive every top-level test, because link_rx keeps the event's tag on the
+beats after its last column, so the idle CORDIC slots write the same MET
+into the entry before its MHT capture. The column stream leaves the data
+fields of an invalid beat undefined (design notes, section "The column
+stream"), and ``sums_tb`` drives a random tag there in four gaps of five.
+Both rows then fail it, m71 on the MET of an event and m87 on the tag
+assertions of zvj_sums (``a_met_in_cycle``), and on the sums when it is
+built without assertions. With the tag held in every gap both survive the
+bench as well.
