@@ -16,7 +16,8 @@ fi
 
 # TEST COMMANDS
 # Unit testbenches run their directed list; top-level tests run their line of
-# dv/tests/tests.txt on the 16 x 24 build unless the line names another.
+# dv/tests/tests.txt on the 16 x 24 build unless the line names another, and
+# end at their first failure.
 test_command() {
   case $1 in
     jet_tb | sort_tb | cordic_tb | readout_tb | sums_tb)
@@ -29,7 +30,7 @@ test_command() {
       set -- $line
       local binary=$1
       shift
-      echo "build/$binary $* +verilator+rand+reset+2"
+      echo "build/$binary $* --stop-at-failure +verilator+rand+reset+2"
       ;;
   esac
 }
@@ -134,7 +135,7 @@ run_one() {
     echo "$id NOBUILD $file:$line, slang, see $dir/build.log"
     return
   fi
-  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 >> "$dir/build.log" 2>&1; then
+  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 UNIT_OPT=-O0 >> "$dir/build.log" 2>&1; then
     echo "$id NOBUILD $file:$line, see $dir/build.log"
     return
   fi

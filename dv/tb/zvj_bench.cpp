@@ -2,6 +2,7 @@
 
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <numeric>
 #include <set>
@@ -309,6 +310,11 @@ void Bench::tick() {
   }
   was_reset_ = !rst_n;
   ++cycle_;
+  if (options_.stop_at_failure &&
+      (failed_ || interface_failures_ || register_failures_ || accuracy_failures_ || target_failures_)) {
+    std::cout << "zvj_sim: stopped at the first failure, cycle " << cycle_ << "\n";
+    std::exit(1);
+  }
   if (cycle_ % 4096 == 0) {
     traffic_.release(cycle_ - 1);
     const uint64_t crossing = clock_.crossing(cycle_);

@@ -42,6 +42,7 @@ Events:
 Checks and reports:
   --compare                compare every frame with the model, as above
   --latency-histogram      print the number of events per latency
+  --stop-at-failure        end the run with status 1 at the first failure
   --known-issues FILE      field groups whose misses are counted, not failed
   --require OUTCOME        fail unless the run reaches it: an L1A outcome
                            (matched, unmatched, duplicate, too_old, overflow),
@@ -182,6 +183,8 @@ bool parse(int argc, char** argv, Options& options) {
       if (options.reset_cycles == 0) return false;
     } else if (arg == "--latency-histogram") {
       options.latency_histogram = true;
+    } else if (arg == "--stop-at-failure") {
+      options.stop_at_failure = true;
     } else if (arg == "--reg") {
       const std::string text = value();
       const size_t equals = text.find('=');

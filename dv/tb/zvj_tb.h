@@ -531,6 +531,7 @@ struct Options {
   bool compare = false;
   bool full_occupancy = false;
   bool latency_histogram = false;
+  bool stop_at_failure = false;
   std::string scenario = "random";
   std::string known_issues;
   std::vector<std::pair<std::string, std::string>> regs;

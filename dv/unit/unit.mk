@@ -30,9 +30,10 @@ UNIT_MODEL_FLAGS := $(if $(UNIT_MODEL),-CFLAGS -DZVJ_HAVE_MODEL -CFLAGS -I$(CURD
 UNIT_TB_DEPS := $(wildcard $(UNIT_DIR)/*.h) $(UNIT_DIR)/unit.mk $(UNIT_MODEL) \
   $(wildcard dv/model/zvj_model.h)
 
+UNIT_OPT ?= -O2
 UNIT_VERILATOR := verilator --cc --exe --build -j 2 --assert \
   --x-assign unique --x-initial unique -Wno-fatal \
-  -CFLAGS -O2 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" \
+  -CFLAGS $(UNIT_OPT) -MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)" \
   -CFLAGS -I$(CURDIR)/$(UNIT_DIR) $(UNIT_MODEL_FLAGS)
 
 # unit_build: binary, obj dir, top, tb source, grid defines, rtl files

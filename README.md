@@ -66,7 +66,7 @@ for latches, loops, undriven and multiply driven nets), `make test`
 (reference model self-check, unit testbenches, all top-level tests, register
 header check), `make coverage`, `make formal` (SymbiYosys),
 `make formal-sva` (the same properties as SVA in Verilator) and
-`make mutants` (one mutant per unit, `make mutants-all` runs every row).
+`make mutants` (every row of the mutant table).
 
 After `make test` the harness can be run by hand:
 
@@ -176,8 +176,8 @@ or less, before it went to 25 ps.
 - Only the `isolation_entries` tests judge clusters by every isolation table
   entry, with no pile-up, no saturated tower, the reset gains and limits
   below 0x100.
-- The mutant m71 (the MET store written in every cycle but a MET capture)
-  survives and is listed in `dv/tests/known_issues.txt`. It looks
-  equivalent, because idle CORDIC slots carry the same MET and tag, but no
-  proof shows it. The m64 and m54 proofs hold at the sizes of the formal
-  harnesses only.
+- The mutant m63 does not elaborate and is waived. m71 and m87 are killed
+  only by `sums_tb`, which drives random tags on invalid beats; every
+  top-level test misses them, because link_rx holds the tag after the last
+  column. The m64 and m54 proofs hold at the sizes of the formal harnesses
+  only.
