@@ -16,15 +16,17 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
 
-.PHONY: all ci lint elab test mutants synth pnr pnr-report clean
+.PHONY: all ci lint elab test test-full mutants synth pnr pnr-report clean
 
 all: test
 
 # Stages run one after another, each with the jobs given to make, so the
-# time-limited proofs never share the cores with a build.
+# time-limited proofs never share the cores with a build. The 16 x 24 tests
+# run once, in the coverage build, which fails on a failing test as make test
+# does.
 ci:
 	$(MAKE) lint elab
-	$(MAKE) test
+	$(MAKE) test-full
 	$(MAKE) coverage
 	$(MAKE) formal
 	$(MAKE) formal-sva
@@ -55,6 +57,9 @@ include dv/gatesim/gatesim.mk
 
 test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check regs-header-check
 	bash dv/run_tests.sh
+
+test-full: $(BUILD)/zvj_sim unit-test model-check regs-header-check
+	TEST_BINARIES=zvj_sim bash dv/run_tests.sh
 
 # MUTANTS
 # Every row of dv/mutants/mutants.tsv, MUTANT_JOBS at a time.

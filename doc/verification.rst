@@ -53,7 +53,9 @@ harness build and the arguments. ``make test`` runs them through
 seed, stops it after an hour and writes its log to ``build/tests/``. It
 runs ``TEST_JOBS`` tests at a time (2 by default) and prints each line as
 its test ends. ``bash dv/run_tests.sh PATTERN`` runs only the tests whose
-names match the regular expression. The ``user_*`` tests are the command lines given for
+names match the regular expression. In CI the 16 x 24 tests run once, in
+the coverage build (section "Coverage"), which fails on a failing test in
+the same way, and ``make test-full`` runs the others. The ``user_*`` tests are the command lines given for
 running the harness by hand.
 
 ``dv/tests/known_issues.txt`` lists tests, field groups and mutant rows that

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: run_tests.sh [PATTERN], with TEST_JOBS tests at a time (2 by default)
+# and only the tests of the harness builds in TEST_BINARIES when it is set
 set -u
 cd "$(dirname "$0")/.."
 
@@ -52,6 +53,7 @@ while read -r name binary args; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   index=$((index + 1))
   [[ "$name" =~ $pattern ]] || continue
+  [[ -z "${TEST_BINARIES:-}" || " $TEST_BINARIES " == *" $binary "* ]] || continue
   asked=$((asked + 1))
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
   # shellcheck disable=SC2086

@@ -62,13 +62,16 @@ The documents are in `doc/`:
 
 CI runs `make ci` through `.ci/run`. It runs `make lint` (Verilator `-Wall`
 and slang on the full, reduced and macro builds), `make elab` (Yosys checks
-for latches, loops, undriven and multiply driven nets), `make test`
-(reference model self-check, unit testbenches, all top-level tests, register
-header check), `make coverage`, `make formal` (SymbiYosys),
+for latches, loops, undriven and multiply driven nets), `make test-full`
+(reference model self-check, unit testbenches, the 64 x 72 top-level tests,
+register header check), `make coverage` (the 16 x 24 top-level tests and the
+unit testbenches in a coverage build, failing on any failed test),
+`make formal` (SymbiYosys),
 `make formal-sva` (the same properties as SVA in Verilator) and
 `make mutants` (every row of the mutant table).
 
-After `make test` the harness can be run by hand:
+`make test` runs every top-level test at both grids without coverage. After
+it the harness can be run by hand:
 
 ```
 ./build/zvj_sim --events 2000 --pileup 140 --seed 7 --compare
