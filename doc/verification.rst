@@ -1306,7 +1306,7 @@ rows of their own:
 prints the number killed, proved equivalent, waived, listed as known and
 left open. Mutant builds compile the harness and the unit testbenches at
 ``-O0`` (``SIM_OPT``, ``UNIT_OPT``), which about halves a build. They
-compile every model file on its own (``SIM_GROUPS``), so that with the
+compile every model file on its own (``SIM_GROUPS``, ``UNIT_GROUPS``), so that with the
 shared compiler cache a row recompiles only the files its change touches.
 A top-level test of a mutant ends at its first failure
 (``--stop-at-failure``). A row that is neither killed nor proved

@@ -135,7 +135,7 @@ run_one() {
     echo "$id NOBUILD $file:$line, slang, see $dir/build.log"
     return
   fi
-  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 SIM_GROUPS=64 UNIT_OPT=-O0 >> "$dir/build.log" 2>&1; then
+  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 SIM_GROUPS=64 UNIT_OPT=-O0 UNIT_GROUPS=64 >> "$dir/build.log" 2>&1; then
     echo "$id NOBUILD $file:$line, see $dir/build.log"
     return
   fi
