@@ -169,6 +169,25 @@ ids=" $(echo $ids) "
 proved=" $(ls dv/mutants/equiv | sed -n 's/^\(m[0-9]*\)[._].*/\1/p' | sort -u | tr '\n' ' ') "
 
 begin=$SECONDS
+
+# WARM CACHE
+# One build of the unchanged tree fills the compiler cache, so the first
+# rows do not each compile the whole model at once. It uses the paths of a
+# row's copy, which the cache sees relative to build/.
+base=$work/base
+rm -rf "$base"
+mkdir -p "$base"
+tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$base" -xf -
+if ! make -C "$base" -s -j "${MUTANT_JOBS:-2}" build/zvj_sim_small build/jet_tb/jet_tb_small \
+    build/sort_tb/sort_tb_small build/cordic_tb/cordic_tb_small build/readout_tb/readout_tb_small \
+    build/sums_tb/sums_tb_small SIM_OPT=-O0 SIM_GROUPS=64 UNIT_OPT=-O0 UNIT_GROUPS=64 \
+    > "$work/base.log" 2>&1; then
+  echo "mutants: the unchanged tree does not build, see $work/base.log"
+  exit 1
+fi
+rm -rf "$base"
+echo "mutants: cache filled from the unchanged tree in $((SECONDS - begin)) s"
+
 for pass in proof test; do
   tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
     [[ "$ids" == *" $id "* ]] || continue
