@@ -1304,12 +1304,18 @@ rows of their own:
 
 ``make mutants`` (CI) runs every row, the rows with a proof first, and
 prints the number killed, proved equivalent, waived, listed as known and
-left open. Mutant builds compile the harness and the unit testbenches at
-``-O0`` (``SIM_OPT``, ``UNIT_OPT``), which about halves a build. They
-compile every model file on its own (``SIM_GROUPS``, ``UNIT_GROUPS``), so that with the
-shared compiler cache a row recompiles only the files its change touches.
-A top-level test of a mutant ends at its first failure
-(``--stop-at-failure``). A row that is neither killed nor proved
+left open. The whole table fits in CI because each row is cheap:
+
+* Mutant builds compile the harness and the unit testbenches at ``-O0``
+  (``SIM_OPT``, ``UNIT_OPT``), which about halves a build.
+* They compile every model file on its own (``SIM_GROUPS``,
+  ``UNIT_GROUPS``). One build of the unchanged tree fills the shared
+  compiler cache first, so a row recompiles only the files its change
+  touches.
+* A top-level test of a mutant ends at its first failure
+  (``--stop-at-failure``).
+
+A row that is neither killed nor proved
 equivalent fails the run unless it is waived in ``dv/mutants/waived.tsv``
 (two rows at most, each with its reason) or listed with its reason in
 ``dv/tests/known_issues.txt``. A row names the test that kills it. Rows
