@@ -2,6 +2,8 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <cstdlib>
+#include <random>
 #include <vector>
 
 #include "unit_tb.h"
@@ -40,6 +42,37 @@ struct CalGrid {
   CalTower& at(int eta, int phi) { return tower[phi * N_ETA + eta]; }
   const CalTower& at(int eta, int phi) const { return tower[phi * N_ETA + eta]; }
 };
+
+// TOWER PATTERNS
+inline void add_noise(CalGrid& grid, std::mt19937_64& rng, int level, double dead_rate) {
+  std::geometric_distribution<int> noise(1.0 / (1.0 + level));
+  std::uniform_real_distribution<double> unit_draw(0.0, 1.0);
+  for (int phi = 0; phi < N_PHI; ++phi)
+    for (int eta = 0; eta < N_ETA; ++eta) {
+      if (unit_draw(rng) < dead_rate) {
+        grid.at(eta, phi) = dead_tower();
+        continue;
+      }
+      grid.at(eta, phi) = make_tower(noise(rng), noise(rng), static_cast<uint32_t>(rng()));
+    }
+}
+
+inline void add_blob(CalGrid& grid, std::mt19937_64& rng, int eta, int phi, uint32_t peak) {
+  std::uniform_int_distribution<int> spread(1, 4);
+  const int width = spread(rng);
+  for (int de = -width; de <= width; ++de)
+    for (int dp = -width; dp <= width; ++dp) {
+      const int column = eta + de;
+      if (column < 0 || column >= N_ETA) continue;
+      const int lane = (phi + dp + N_PHI) % N_PHI;
+      CalTower& tower = grid.at(column, lane);
+      if (tower.dead) continue;
+      const uint32_t distance = static_cast<uint32_t>(std::max(std::abs(de), std::abs(dp)));
+      const uint32_t share = peak >> (2 * distance);
+      const uint32_t em_share = share * static_cast<uint32_t>(rng() % 4) / 4;
+      tower = make_tower(tower.em + em_share, tower.had + share - em_share, tower.fg);
+    }
+}
 
 // PILE-UP ESTIMATE
 inline uint32_t pile_up_rho(const CalGrid& grid, int eta, uint32_t pu_threshold) {

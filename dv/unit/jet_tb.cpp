@@ -62,36 +62,6 @@ CalTower tower_of_et(uint32_t et, uint32_t fg = 0) {
   return make_tower(em, std::min<uint32_t>(et - em, 510), fg);
 }
 
-void add_noise(CalGrid& grid, std::mt19937_64& rng, int level, double dead_rate) {
-  std::geometric_distribution<int> noise(1.0 / (1.0 + level));
-  std::uniform_real_distribution<double> unit_draw(0.0, 1.0);
-  for (int phi = 0; phi < N_PHI; ++phi)
-    for (int eta = 0; eta < N_ETA; ++eta) {
-      if (unit_draw(rng) < dead_rate) {
-        grid.at(eta, phi) = dead_tower();
-        continue;
-      }
-      grid.at(eta, phi) = make_tower(noise(rng), noise(rng), static_cast<uint32_t>(rng()));
-    }
-}
-
-void add_blob(CalGrid& grid, std::mt19937_64& rng, int eta, int phi, uint32_t peak) {
-  std::uniform_int_distribution<int> spread(1, 4);
-  const int width = spread(rng);
-  for (int de = -width; de <= width; ++de)
-    for (int dp = -width; dp <= width; ++dp) {
-      const int column = eta + de;
-      if (column < 0 || column >= N_ETA) continue;
-      const int lane = (phi + dp + N_PHI) % N_PHI;
-      CalTower& tower = grid.at(column, lane);
-      if (tower.dead) continue;
-      const uint32_t distance = static_cast<uint32_t>(std::max(std::abs(de), std::abs(dp)));
-      const uint32_t share = peak >> (2 * distance);
-      const uint32_t em_share = share * static_cast<uint32_t>(rng() % 4) / 4;
-      tower = make_tower(tower.em + em_share, tower.had + share - em_share, tower.fg);
-    }
-}
-
 void fill_rho(Event& event, std::mt19937_64& rng) {
   for (int eta = 0; eta < N_ETA; ++eta) {
     if (event.rho_mode == RhoMode::kPileUp)
@@ -408,16 +378,6 @@ ColInfo beat_info(const Beat& beat, const std::vector<Event>& events, std::mt199
   info.eta = beat.eta;
   info.tag = events[beat.event].tag;
   return info;
-}
-
-void put_snapshot(Vzvj_jet& dut, int tag, const Thresholds& thresholds) {
-  uint64_t low = thresholds.jet_seed & 0x3FF;
-  low |= static_cast<uint64_t>(thresholds.eg_seed & 0x1FF) << 10;
-  low |= static_cast<uint64_t>(thresholds.tau_seed & 0x3FF) << 19;
-  low |= static_cast<uint64_t>(thresholds.pu_threshold & 0x3FF) << 29;
-  low |= static_cast<uint64_t>(thresholds.met_threshold & 0x3FF) << 39;
-  put_bits(dut.i_snap, tag * THRESHOLDS_W, 49, low);
-  put_bits(dut.i_snap, tag * THRESHOLDS_W + 49, 16, thresholds.ht_threshold);
 }
 
 // OUTPUT CHECK

@@ -112,34 +112,6 @@ Event plain_event(const std::string& label, std::mt19937_64& rng) {
 }
 
 // TOWER PATTERNS
-void add_noise(CalGrid& grid, std::mt19937_64& rng, int level, double dead_rate) {
-  std::geometric_distribution<int> noise(1.0 / (1.0 + level));
-  std::uniform_real_distribution<double> draw(0.0, 1.0);
-  for (int phi = 0; phi < N_PHI; ++phi)
-    for (int eta = 0; eta < N_ETA; ++eta) {
-      if (draw(rng) < dead_rate) {
-        grid.at(eta, phi) = dead_tower();
-        continue;
-      }
-      grid.at(eta, phi) = make_tower(noise(rng), noise(rng), static_cast<uint32_t>(rng()));
-    }
-}
-
-void add_blob(CalGrid& grid, std::mt19937_64& rng, int eta, int phi, uint32_t peak) {
-  const int width = 1 + static_cast<int>(rng() % 4);
-  for (int de = -width; de <= width; ++de)
-    for (int dp = -width; dp <= width; ++dp) {
-      const int column = eta + de;
-      if (column < 0 || column >= N_ETA) continue;
-      CalTower& tower = grid.at(column, (phi + dp + N_PHI) % N_PHI);
-      if (tower.dead) continue;
-      const uint32_t distance = static_cast<uint32_t>(std::max(std::abs(de), std::abs(dp)));
-      const uint32_t share = peak >> (2 * distance);
-      const uint32_t em_share = share * static_cast<uint32_t>(rng() % 4) / 4;
-      tower = make_tower(tower.em + em_share, tower.had + share - em_share, tower.fg);
-    }
-}
-
 CalTower tower_of_et(uint32_t et, std::mt19937_64& rng) {
   const uint32_t em = std::min<uint32_t>(static_cast<uint32_t>(rng() % (et + 1)), 510);
   const uint32_t had = std::min<uint32_t>(et - em, 510);
@@ -577,16 +549,6 @@ void drive_jets(Vzvj_sums& dut, const Beat& beat, bool held, const std::vector<E
   put_bits(dut.i_jet_info, 0, COL_INFO_W, pack_info(idle_info(previous, held, rng)));
   put_bits(dut.i_jet_valid, 0, N_JET_LANES, 0);
   if (!held) fill_random(dut.i_jet, N_JET_LANES * JET_W, rng);
-}
-
-void put_snapshot(Vzvj_sums& dut, int tag, const zvj::Thresholds& thresholds) {
-  uint64_t low = thresholds.jet_seed & 0x3FF;
-  low |= static_cast<uint64_t>(thresholds.eg_seed & 0x1FF) << 10;
-  low |= static_cast<uint64_t>(thresholds.tau_seed & 0x3FF) << 19;
-  low |= static_cast<uint64_t>(thresholds.pu_threshold & 0x3FF) << 29;
-  low |= static_cast<uint64_t>(thresholds.met_threshold & 0x3FF) << 39;
-  put_bits(dut.i_snap, tag * THRESHOLDS_W, 49, low);
-  put_bits(dut.i_snap, tag * THRESHOLDS_W + 49, 16, thresholds.ht_threshold);
 }
 
 // OUTPUT CHECK

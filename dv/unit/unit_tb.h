@@ -163,6 +163,20 @@ inline std::string info_text(const ColInfo& info) {
   return text;
 }
 
+// THRESHOLD SNAPSHOT
+// One entry of i_snap, packed as thresholds_t, from the testbench's or the
+// model's thresholds.
+template <typename Dut, typename Values>
+inline void put_snapshot(Dut& dut, int tag, const Values& thresholds) {
+  uint64_t low = thresholds.jet_seed & 0x3FF;
+  low |= static_cast<uint64_t>(thresholds.eg_seed & 0x1FF) << 10;
+  low |= static_cast<uint64_t>(thresholds.tau_seed & 0x3FF) << 19;
+  low |= static_cast<uint64_t>(thresholds.pu_threshold & 0x3FF) << 29;
+  low |= static_cast<uint64_t>(thresholds.met_threshold & 0x3FF) << 39;
+  put_bits(dut.i_snap, tag * THRESHOLDS_W, 49, low);
+  put_bits(dut.i_snap, tag * THRESHOLDS_W + 49, 16, thresholds.ht_threshold);
+}
+
 // JET OBJECT
 struct JetWord {
   uint32_t et = 0;
