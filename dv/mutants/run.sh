@@ -10,6 +10,9 @@ root=$PWD
 table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
+# Builds at -O0 with one compile per model file, so that the shared cache
+# holds every file a change leaves alone.
+settings="SIM_OPT=-O0 SIM_GROUPS=64 UNIT_OPT=-O0 UNIT_GROUPS=64"
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_BASEDIR=$root/build
 fi
@@ -135,7 +138,7 @@ run_one() {
     echo "$id NOBUILD $file:$line, slang, see $dir/build.log"
     return
   fi
-  if ! make -C "$dir" -s "$binary" SIM_OPT=-O0 SIM_GROUPS=64 UNIT_OPT=-O0 UNIT_GROUPS=64 >> "$dir/build.log" 2>&1; then
+  if ! make -C "$dir" -s "$binary" $settings >> "$dir/build.log" 2>&1; then
     echo "$id NOBUILD $file:$line, see $dir/build.log"
     return
   fi
@@ -153,7 +156,7 @@ run_one() {
   fi
 }
 export -f run_one test_command
-export root work
+export root work settings
 
 # ROWS
 # Rows with a proof start first, because the longest proofs outlast many
@@ -174,19 +177,22 @@ begin=$SECONDS
 # One build of the unchanged tree fills the compiler cache, so the first
 # rows do not each compile the whole model at once. It uses the paths of a
 # row's copy, which the cache sees relative to build/.
-base=$work/base
-rm -rf "$base"
-mkdir -p "$base"
-tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$base" -xf -
-if ! make -C "$base" -s -j "${MUTANT_JOBS:-2}" build/zvj_sim_small build/jet_tb/jet_tb_small \
-    build/sort_tb/sort_tb_small build/cordic_tb/cordic_tb_small build/readout_tb/readout_tb_small \
-    build/sums_tb/sums_tb_small SIM_OPT=-O0 SIM_GROUPS=64 UNIT_OPT=-O0 UNIT_GROUPS=64 \
-    > "$work/base.log" 2>&1; then
-  echo "mutants: the unchanged tree does not build, see $work/base.log"
-  exit 1
+binaries=$(tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
+  [[ "$ids" == *" $id "* && "$proved" != *" $id "* ]] || continue
+  command=$(test_command "$test") && echo "${command%% *}"
+done | sort -u)
+if [ -n "$binaries" ]; then
+  base=$work/base
+  rm -rf "$base"
+  mkdir -p "$base"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$base" -xf -
+  if ! make -C "$base" -s -j "${MUTANT_JOBS:-2}" $binaries $settings > "$work/base.log" 2>&1; then
+    echo "mutants: the unchanged tree does not build, see $work/base.log"
+    exit 1
+  fi
+  rm -rf "$base"
+  echo "mutants: cache filled from the unchanged tree in $((SECONDS - begin)) s"
 fi
-rm -rf "$base"
-echo "mutants: cache filled from the unchanged tree in $((SECONDS - begin)) s"
 
 for pass in proof test; do
   tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
