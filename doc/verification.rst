@@ -1308,8 +1308,8 @@ left open. The whole table fits in CI because each row is cheap:
 
 * Mutant builds compile the harness and the unit testbenches at ``-O0``
   (``SIM_OPT``, ``UNIT_OPT``), which about halves a build.
-* They compile every model file on its own (``SIM_GROUPS``,
-  ``UNIT_GROUPS``). One build of the unchanged tree fills the shared
+* Every model file compiles on its own, as in every build here
+  (``--output-groups``). One build of the unchanged tree fills the shared
   compiler cache first, so a row recompiles only the files its change
   touches.
 * A top-level test of a mutant ends at its first failure

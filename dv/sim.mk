@@ -11,10 +11,12 @@ SIM_SMALL_GRID := ZVJ_N_ETA=16 ZVJ_N_PHI=24
 SIM_VFLAGS := --cc --exe --build -j 2 -O2 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal --top-module zvj_top -f rtl/zvj.f
 SIM_OPT ?= -O2
-# The mutant runner sets SIM_GROUPS above the number of output files, so
-# every file compiles on its own and a one-line change recompiles one or two.
-SIM_GROUPS ?=
-SIM_VFLAGS += $(if $(SIM_GROUPS),--output-groups $(SIM_GROUPS))
+# Every model file compiles on its own. Verilator's default joins them into
+# one unit per build job, and at 64 x 72 one such unit takes about 20
+# minutes at -O2. Apart, a one-line change of a mutant also recompiles only
+# the files it touches.
+SIM_GROUPS ?= 64
+SIM_VFLAGS += --output-groups $(SIM_GROUPS)
 SIM_CFLAGS := $(SIM_OPT) -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)
 
 .PHONY: sim sim-test

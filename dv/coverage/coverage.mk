@@ -13,7 +13,7 @@ COV_DEPS := $(COV_RTL) rtl/zvj.f $(COV_SRC)/zvj_cover.sv $(COV_SRC)/zvj_cover_du
 
 # Line coverage carries the if, else and case arms that the report counts as
 # branches. Toggle coverage is not part of the figures and is not built.
-COV_VERILATOR := verilator --cc --exe --build -j 2 --assert \
+COV_VERILATOR := verilator --cc --exe --build -j 2 --assert --output-groups 64 \
   --x-assign unique --x-initial unique -Wno-fatal \
   --coverage-line --coverage-user \
   -CFLAGS -O1 -CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"

@@ -10,9 +10,9 @@ root=$PWD
 table=dv/mutants/mutants.tsv
 work=build/mutants
 mkdir -p "$work"
-# Builds at -O0 with one compile per model file, so that the shared cache
+# Builds at -O0. Every model file compiles on its own, so the shared cache
 # holds every file a change leaves alone.
-settings="SIM_OPT=-O0 SIM_GROUPS=64 UNIT_OPT=-O0 UNIT_GROUPS=64"
+settings="SIM_OPT=-O0 UNIT_OPT=-O0"
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_BASEDIR=$root/build
 fi

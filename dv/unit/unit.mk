@@ -31,9 +31,8 @@ UNIT_TB_DEPS := $(wildcard $(UNIT_DIR)/*.h) $(UNIT_DIR)/unit.mk $(UNIT_MODEL) \
   $(wildcard dv/model/zvj_model.h)
 
 UNIT_OPT ?= -O2
-UNIT_GROUPS ?=
-UNIT_VERILATOR := verilator --cc --exe --build -j 2 --assert \
-  $(if $(UNIT_GROUPS),--output-groups $(UNIT_GROUPS)) \
+UNIT_GROUPS ?= 64
+UNIT_VERILATOR := verilator --cc --exe --build -j 2 --assert --output-groups $(UNIT_GROUPS) \
   --x-assign unique --x-initial unique -Wno-fatal \
   -CFLAGS $(UNIT_OPT) -MAKEFLAGS "OPT_FAST=$(UNIT_OPT) OPT_GLOBAL=$(UNIT_OPT)" \
   -CFLAGS -I$(CURDIR)/$(UNIT_DIR) $(UNIT_MODEL_FLAGS)
