@@ -314,6 +314,7 @@ after routing, fillers excluded.
    ``iso_table``, "18,527", "2,356", 46 %, "17,654 of 17,654", 0, +454.8 / 0, +99.1 / 0, "+1,124.6 / 0", +41.9 / 0, pass, e9c394f
    ``sort_clu``, "25,618", "3,388", 46 %, "25,354 of 25,354", 0, +683.6 / 0, +74.9 / 0, "+1,264.6 / 0", +29.9 / 0, pass, d3b7052
    ``eg_tau_window``, "46,739", "8,468", 50 %, "45,947 of 45,947", 0, +577.1 / 0, +52.1 / 0, "+1,154.2 / 0", +21.2 / 0, pass, 3493671
+   ``jet_window``, "49,923", "8,283", 49 %, "48,643 of 48,643", 0, +395.0 / 0, +52.9 / 0, "+1,087.9 / 0", +19.9 / 0, pass, d7152be
    ``readout``, "36,815 and 4 macros", "15,220", 31 %, "33,729 of 33,729", 0, +912.6 / 0, +59.6 / 0, "+1,296.3 / 0", -6.7 / -13.0, FAIL, 6306c94
    ``jet_glue``, 664, 95, 24 %, "554 of 554", 0, "+1,421.4 / 0", +80.9 / 0, "+1,607.6 / 0", +36.0 / 0, pass, 1a1642a
    ``eg_tau_glue``, 792, 112, 24 %, "708 of 708", 0, "+1,468.5 / 0", +78.7 / 0, "+1,631.8 / 0", +34.0 / 0, pass, 1a1642a
@@ -323,21 +324,22 @@ after routing, fillers excluded.
 with a hold uncertainty of 40 ps and a 20 ps margin. Both are stricter than
 the SDC now in use, and the RTL of those units has not changed since. The
 RTL of every run above but the glue runs, ``calib``, ``eg_tau_iso``,
-``iso_table``, ``sort_clu``, ``regs`` and ``eg_tau_window`` is that of
-revision 3e820fb. ``calib`` and ``eg_tau_iso`` were laid out on revision
-5c236cc, ``iso_table`` on e9c394f, ``sort_clu`` on d3b7052, ``regs`` on
-ef0f95c and ``eg_tau_window`` on 3493671, and their RTL has not changed
-since but for an assertion, which synthesis does not read.
+``iso_table``, ``sort_clu``, ``regs``, ``eg_tau_window`` and ``jet_window``
+is that of revision 3e820fb. ``calib`` and ``eg_tau_iso`` were laid out on
+revision 5c236cc, ``iso_table`` on e9c394f, ``sort_clu`` on d3b7052,
+``regs`` on ef0f95c, ``eg_tau_window`` on 3493671 and ``jet_window`` on
+d7152be, and their RTL has not changed since but for an assertion, which
+synthesis does not read.
 The glue runs were laid out on revision 1a1642a. Every run since the glue
 runs was made with ``syn/pnr.sh``, the script of ``make pnr RUN=name``, and
 its figures are those of ``make pnr-report RUN=name``. ``iso_table``,
-``sort_clu``, ``regs`` and ``eg_tau_window`` were made with the hold margin of 25 ps (section
+``sort_clu``, ``regs``, ``eg_tau_window`` and ``jet_window`` were made
+with the hold margin of 25 ps (section
 "Constraints") and the other runs above with 10 ps. Of those, only
 ``jet_cand`` has been laid out again with 25 ps (section "Run log").
 
-``readout`` misses hold at BC by 6.7 ps (section "Run log"). The runs
-``jet_window`` and ``sort_jet`` have not been made, so ``make pnr-report``
-fails.
+``readout`` misses hold at BC by 6.7 ps (section "Run log"). The run
+``sort_jet`` has not been made, so ``make pnr-report`` fails.
 
 Run log
 -------
@@ -363,6 +365,9 @@ Run times and peak memory of the passing runs:
 * ``eg_tau_window`` took 1 hour 26 minutes and 15.2 GB on five cores. It
   has 3,364 port bits, and detailed routing left 340 violations after its
   second pass and none at the end.
+* ``jet_window`` took 2 hours 19 minutes and 14.8 GB on four cores, beside
+  mutant runs and a CI run on two other cores. Detailed routing took 86
+  minutes of it.
 * ``calib`` took 2 hours 41 minutes and 12.1 GB on four cores, and
   ``eg_tau_iso`` 2 hours 56 minutes and 7.2 GB on two, side by side and
   beside other builds. Detailed routing took about half of each.

@@ -119,14 +119,14 @@ revisions changed documents and the line numbers of two mutant rows only.
 
 The units are laid out at 16 x 24, by submodule where a unit is large
 (implementation notes, sections "Units and cuts" and "Layout results"). Of
-the 26 runs of `syn/pnr_runs.txt`, 23 pass and `readout` fails (`make pnr`,
+the 26 runs of `syn/pnr_runs.txt`, 24 pass and `readout` fails (`make pnr`,
 figures from `make pnr-report`). A pass routes every net with no DRC
 violation and no negative slack at the WC or BC corner. Slacks are in ps,
 and cells are standard cells after routing, fillers excluded. The RTL of
 every run is that of this revision but for an assertion of zvj_lane_count,
 which synthesis does not read. The runs of the table but `iso_table`,
-`sort_clu`, `regs` and `eg_tau_window` were made with a hold margin of 20 ps
-or less, before it went to 25 ps.
+`sort_clu`, `regs`, `eg_tau_window` and `jet_window` were made with a hold
+margin of 20 ps or less, before it went to 25 ps.
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
@@ -150,6 +150,7 @@ or less, before it went to 25 ps.
 | `iso_table` | 18,527 | 46 % | +454.8 | +41.9 | e9c394f |
 | `sort_clu` | 25,618 | 46 % | +683.6 | +29.9 | d3b7052 |
 | `eg_tau_window` | 46,739 | 50 % | +577.1 | +21.2 | 3493671 |
+| `jet_window` | 49,923 | 49 % | +395.0 | +19.9 | d7152be |
 | `readout` (fails) | 36,815 and 4 macros | 31 % | +912.6 | -6.7 | 6306c94 |
 | `jet_glue` | 664 | 24 % | +1,421.4 | +36.0 | 1a1642a |
 | `eg_tau_glue` | 792 | 24 % | +1,468.5 | +34.0 | 1a1642a |
@@ -157,11 +158,11 @@ or less, before it went to 25 ps.
 
 ## Known issues
 
-- The layout is not complete, so `make pnr-report` fails. `jet_window` and
-  `sort_jet` have not been made. At 43,462 and 39,517 cells after
-  synthesis, each needs about 12 to 16 GB and one and a half to two hours
-  to route, as `eg_tau_window` (38,171 cells, 15.2 GB, 86 minutes) and
-  `sort_clu` (32,590 cells, 9.1 GB) did, so one is made at a time.
+- The layout is not complete, so `make pnr-report` fails. `sort_jet` has
+  not been made. At 39,517 cells after synthesis it needs about 10 to 15 GB
+  and two hours to route, as `jet_window` (43,462 cells, 14.8 GB, 2 hours
+  19 minutes) and `sort_clu` (32,590 cells, 9.1 GB) did, so it is made
+  alone.
 - `readout` misses hold at BC by 6.7 ps (TNS -13.0 ps) in its first attempt,
   at the write-data pins of the object ring macros. The hold margin has
   since gone from 10 to 25 ps, because nothing repairs hold after detailed
