@@ -1270,6 +1270,10 @@ limit in ``equiv_induct``. The m64 miter holds the outputs of both sides at
 zero in the reset cycle, because registers that the reset loads still hold
 their free initial values there.
 
+The m64 proof is the longest row of the table. Its 4-lane task was also run
+with boolector, yices, bitwuzla with ``--stbv`` and ``--syn``, abc pdr and
+induction depths of 12 and 13, and none finished sooner.
+
 The m64 proof covers the two harness sizes only, not the 15 lanes and top
 12 of the product. The m54 proof runs the readout with 4 slots and 2
 derandomizer entries, because the product rings do not fit in flip-flops.
