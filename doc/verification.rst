@@ -1270,9 +1270,11 @@ limit in ``equiv_induct``. The m64 miter holds the outputs of both sides at
 zero in the reset cycle, because registers that the reset loads still hold
 their free initial values there.
 
-The m64 proof is the longest row of the table. Its 4-lane task was also run
-with boolector, yices, bitwuzla with ``--stbv`` and ``--syn``, abc pdr and
-induction depths of 12 and 13, and none finished sooner.
+The m64 proof is the longest row of the table. We tried other settings for
+its 4-lane task beside other runs. Boolector, and bitwuzla with ``--stbv``
+or ``--syn``, had not finished after 900 s. abc pdr and yices were stopped
+after five minutes and one, still far from done. Induction depths of 12 and
+13 took 767 s and 681 s, no clear gain over the 736 s of depth 14.
 
 The m64 proof covers the two harness sizes only, not the 15 lanes and top
 12 of the product. The m54 proof runs the readout with 4 slots and 2
