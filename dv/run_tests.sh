@@ -9,7 +9,12 @@ known=dv/tests/known_issues.txt
 logs=build/tests
 pattern=${1:-.}
 jobs=${TEST_JOBS:-2}
+[[ "$jobs" =~ ^[1-9][0-9]*$ ]] || { echo "run_tests: TEST_JOBS must be a positive number"; exit 1; }
 mkdir -p "$logs"
+
+# One run at a time per checkout, because the result files are shared.
+exec 9>"$logs/.lock"
+flock -n 9 || { echo "run_tests: another run uses $logs"; exit 1; }
 rm -f "$logs"/*.result
 
 # ONE TEST
@@ -48,13 +53,13 @@ run_one() {
 
 # ALL TESTS
 index=0
-asked=0
+names=()
 while read -r name binary args; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   index=$((index + 1))
   [[ "$name" =~ $pattern ]] || continue
   [[ -z "${TEST_BINARIES:-}" || " $TEST_BINARIES " == *" $binary "* ]] || continue
-  asked=$((asked + 1))
+  names+=("$name")
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
   # shellcheck disable=SC2086
   run_one "$index" "$name" "$binary" $args &
@@ -63,8 +68,15 @@ wait
 
 # SUMMARY
 # A test without a result file never finished, and counts as failed.
-passed=$(cat "$logs"/*.result 2>/dev/null | grep -c -e PASS)
-known_failed=$(cat "$logs"/*.result 2>/dev/null | grep -c -e KNOWN)
-failed=$((asked - passed - known_failed))
+[[ ${#names[@]} -gt 0 ]] || { echo "run_tests: no test matches"; exit 1; }
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  case $(cat "$logs/$name.result" 2>/dev/null) in
+    PASS) passed=$((passed + 1)) ;;
+    KNOWN) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -25,7 +25,9 @@ run() {
   echo "$name $? $out/data/$name.dat" >>"$out/runs.txt"
 }
 
+launched=0
 launch() {
+  launched=$((launched + 1))
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
   run "$@" &
 }
@@ -43,6 +45,7 @@ while read -r name binary args; do
     *)
       echo "unknown binary $binary for $name"
       echo "$name 127 -" >>"$out/runs.txt"
+      launched=$((launched + 1))
       continue
       ;;
   esac
@@ -67,7 +70,13 @@ done
 wait
 
 # RESULTS
+# A run that left no line in the manifest counts as failed.
 failed=0
+written=$(wc -l <"$out/runs.txt")
+if ((written != launched)); then
+  failed=$((written > launched ? written - launched : launched - written))
+  echo "FAIL   $launched runs launched, $written results written"
+fi
 while read -r name status data; do
   reason=$(awk -v test="$name" '$1 == "test" && $2 == test { $1 = ""; $2 = ""; sub(/^ +/, ""); print }' "$known")
   if [[ $status != 0 && -z "$reason" ]]; then

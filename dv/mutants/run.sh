@@ -33,7 +33,7 @@ test_command() {
       set -- $line
       local binary=$1
       shift
-      echo "build/$binary $* --stop-at-failure +verilator+rand+reset+2"
+      echo "build/$binary $* --known-issues dv/tests/known_issues.txt --stop-at-failure +verilator+rand+reset+2"
       ;;
   esac
 }
@@ -147,13 +147,14 @@ run_one() {
   local status=$?
   local times="(build $((built - start)) s, test $((SECONDS - built)) s)"
   rm -rf "$dir/build"
-  if [ $status -eq 124 ]; then
-    echo "$id TIMEOUT $file:$line $test $times"
-  elif [ $status -ne 0 ]; then
-    echo "$id KILLED  $file:$line by $test $times"
-  else
-    echo "$id SURVIVED $file:$line $test $times"
-  fi
+  # A testbench ends with status 1 on a failure it counted. Any other status
+  # is a crash or a setup error and is no kill.
+  case $status in
+    0) echo "$id SURVIVED $file:$line $test $times" ;;
+    1) echo "$id KILLED  $file:$line by $test $times" ;;
+    124) echo "$id TIMEOUT $file:$line $test $times" ;;
+    *) echo "$id ERROR   $file:$line $test exit status $status, see $dir/test.log $times" ;;
+  esac
 }
 export -f run_one test_command
 export root work settings
@@ -190,8 +191,20 @@ if [ -n "$binaries" ]; then
     echo "mutants: the unchanged tree does not build, see $work/base.log"
     exit 1
   fi
+
+  # Every test that judges a row must pass on the unchanged tree, or its
+  # kills would prove nothing.
+  tests=$(tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
+    [[ "$ids" == *" $id "* && "$proved" != *" $id "* ]] && test_command "$test" > /dev/null && echo "$test"
+  done | sort -u)
+  failing=$(for test in $tests; do echo "$test"; done | xargs -P "${MUTANT_JOBS:-2}" -I {} bash -c '
+    cd "$0" && timeout 900 $(test_command {}) > "$1/base_{}.log" 2>&1 || echo {}' "$base" "$work")
+  if [ -n "$failing" ]; then
+    echo "mutants: $(echo $failing) fail on the unchanged tree, see $work/base_*.log"
+    exit 1
+  fi
   rm -rf "$base"
-  echo "mutants: cache filled from the unchanged tree in $((SECONDS - begin)) s"
+  echo "mutants: unchanged tree built and its $(echo $tests | wc -w) tests passed in $((SECONDS - begin)) s"
 fi
 
 for pass in proof test; do
@@ -215,8 +228,16 @@ status=0
 waived=0
 known=0
 open=0
+# A waiver or a known issue covers a row that survives or does not build,
+# never one whose line is gone, whose proof failed, or whose test crashed or
+# ran out of time.
 for id in $(grep -v -e ' KILLED ' -e ' EQUIVALENT ' "$work/results.txt" | awk '{ print $1 }'); do
-  if echo "$waived_rows" | grep -qx "$id"; then
+  outcome=$(awk -v id="$id" '$1 == id { print $2 }' "$work/results.txt")
+  if [ "$outcome" != SURVIVED ] && [ "$outcome" != NOBUILD ]; then
+    open=$((open + 1))
+    echo "mutants: $id $outcome"
+    status=1
+  elif echo "$waived_rows" | grep -qx "$id"; then
     waived=$((waived + 1))
     echo "mutants: $id waived, $(awk -F '\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/waived.tsv)"
   elif echo "$known_rows" | grep -qx "$id"; then

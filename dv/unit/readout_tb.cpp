@@ -443,6 +443,8 @@ bool Bench::upstream_allows() const {
 
 // CYCLE
 void Bench::step() {
+  // A directed list goes on calling after an assertion has stopped the model.
+  if (stopped()) return;
   begin_frame();
   if (traffic.on && !in_reset_ && pending_bx_ < 0 && cycle_ >= last_l1a_ + L1A_SPACING &&
       upstream_allows() && chance(traffic.rate))
