@@ -198,7 +198,7 @@ if [ -n "$binaries" ]; then
     [[ "$ids" == *" $id "* && "$proved" != *" $id "* ]] && test_command "$test" > /dev/null && echo "$test"
   done | sort -u)
   failing=$(for test in $tests; do echo "$test"; done | xargs -P "${MUTANT_JOBS:-2}" -I {} bash -c '
-    cd "$0" && timeout 900 $(test_command {}) > "$1/base_{}.log" 2>&1 || echo {}' "$base" "$work")
+    cd "$0" && timeout 900 $(test_command {}) > "$1/base_{}.log" 2>&1 || echo {}' "$base" "$root/$work")
   if [ -n "$failing" ]; then
     echo "mutants: $(echo $failing) fail on the unchanged tree, see $work/base_*.log"
     exit 1
