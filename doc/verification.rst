@@ -1086,9 +1086,14 @@ and for the readout from the testbench's own model of the readout rules.
 
 ``sums_tb`` drives random values into every data field of an invalid beat
 (tag, eta, towers and jet words) in four gaps of five, as the column stream
-allows, and keeps the beat before in the others, as link_rx does. Gaps
-between events are two beats in six events of ten and up to 122 beats in the
-rest.
+allows, and keeps the data of the beat before in the others, as link_rx
+does. The valid, first and last flags and the jet lane valids of an invalid
+beat are low. Gaps between events are two beats in six events of ten, up to
+122 beats in most others and up to 3,000 beats in one of fifty, and each
+result is checked in every cycle until the next event's load. A random event
+is put between two events with equal sums, so that a missed load shows.
+The bench does not reset zvj_sums in the middle of a run. Resets in flight
+are covered at the top level only (``reset_sweep_small``).
 
 Coverage
 --------

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <functional>
+#include <iterator>
 #include <memory>
 #include <random>
 #include <string>
@@ -57,6 +58,10 @@ static_assert(sizeof(Vzvj_sums::o_sums) == port_bytes(SUMS_W), "sums_t width");
 struct SumsWord {
   uint32_t field[6] = {0, 0, 0, 0, 0, 0};
 };
+
+bool same_sums(const SumsWord& a, const SumsWord& b) {
+  return std::equal(std::begin(a.field), std::end(a.field), std::begin(b.field));
+}
 
 constexpr const char* FIELD_NAME[6] = {"et_total", "ht", "met", "met_phi", "mht", "mht_phi"};
 constexpr int FIELD_LSB[6] = {0, 24, 48, 73, 85, 110};
@@ -585,6 +590,27 @@ int main(int argc, char** argv) {
   }
   while (static_cast<int>(events.size()) < options.events) events.push_back(random_event(rng));
 
+  // A random event goes between two with equal sums, so that a load the
+  // design misses shows as the sums of the event before.
+  std::vector<Event> spaced;
+  for (Event& event : events) {
+    build_expect(event);
+    if (!spaced.empty() && same_sums(spaced.back().expect, event.expect)) {
+      Event spacer;
+      do {
+        spacer = random_event(rng);
+        build_expect(spacer);
+      } while (same_sums(spacer.expect, event.expect) || same_sums(spacer.expect, spaced.back().expect));
+      spaced.push_back(spacer);
+    }
+    spaced.push_back(event);
+  }
+  events.swap(spaced);
+  if (events.empty()) {
+    std::printf("sums_tb: no events to run\n");
+    return 2;
+  }
+
   // STREAM
   std::vector<Beat> stream;
   std::vector<bool> held;
@@ -593,20 +619,24 @@ int main(int argc, char** argv) {
     event.number = static_cast<int>(i);
     event.tag = static_cast<int>(i % EV_DEPTH);
     const int pick = static_cast<int>(rng() % 10);
+    // Most gaps are the two beats of back-to-back frames. One in fifty is a
+    // pause of up to 3,000 beats, over which o_sums must hold.
     if (i == 0)
       event.gap = 1 + static_cast<int>(rng() % 3);
+    else if (rng() % 50 == 0)
+      event.gap = 200 + static_cast<int>(rng() % 2800);
     else
       event.gap = pick < 6 ? 2 : pick < 9 ? 3 + static_cast<int>(rng() % 40)
                                           : 43 + static_cast<int>(rng() % 80);
     event.held_gap = rng() % 5 == 0;
-    build_expect(event);
     stream.resize(stream.size() + event.gap);
     held.resize(stream.size(), event.held_gap);
     event.first_cycle = static_cast<int>(stream.size());
     for (int eta = 0; eta < N_ETA; ++eta) stream.push_back(Beat{static_cast<int>(i), eta});
     held.resize(stream.size(), false);
   }
-  const int end_cycle = events.back().last_cycle() + SUMS_READ + 4;
+  // The last result must hold for a while after its load as well.
+  const int end_cycle = events.back().last_cycle() + SUMS_VALID + 300;
   auto beat_at = [&](int cycle) {
     return cycle >= 0 && cycle < static_cast<int>(stream.size()) ? stream[cycle] : Beat{};
   };
@@ -707,8 +737,10 @@ int main(int argc, char** argv) {
   }
   const bool stopped = context->gotError();
   dut->final();
-  const bool short_run = checked < options.events;
-  if (short_run) std::printf("sums_tb: %d events checked, %d asked for\n", checked, options.events);
+  const bool short_run = checked < static_cast<int>(events.size());
+  if (short_run) std::printf("sums_tb: %d events checked of %zu\n", checked, events.size());
+  const bool no_random_gap = events.size() >= 10 && random_gaps == 0;
+  if (no_random_gap) std::printf("sums_tb: no gap of random data, which the run must have\n");
   const int status = score.finish(checked, stopped);
-  return status != 0 || short_run ? 1 : 0;
+  return status != 0 || short_run || no_random_gap ? 1 : 0;
 }
