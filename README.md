@@ -181,7 +181,9 @@ margin of 20 ps or less, before it went to 25 ps.
   entry, with no pile-up, no saturated tower, the reset gains and limits
   below 0x100.
 - The mutant m63 does not elaborate and is waived. m71 and m87 are killed
-  only by `sums_tb`, which drives random tags on invalid beats; every
+  only by `sums_tb`, which drives random tags on invalid beats. Every
   top-level test misses them, because link_rx holds the tag after the last
   column. The m64 and m54 proofs hold at the sizes of the formal harnesses
   only.
+- `sums_tb` never resets zvj_sums in the middle of a run, so resets in
+  flight are checked for the sums at the top level only.
