@@ -177,7 +177,16 @@ class Bench {
   int64_t cycle() const { return cycle_; }
   bool stopped() const { return context_->gotFinish() || context_->gotError(); }
   int frame_count() const { return static_cast<int>(frames_.size()); }
-  const Frame& frame(int index) const { return frames_[index]; }
+  // After an assertion stop the directed list still asks for frames that never came.
+  const Frame& frame(int index) const {
+    static const Frame none;
+    if (index >= 0 && index < static_cast<int>(frames_.size())) return frames_[index];
+    if (!stopped()) {
+      std::printf("readout_tb: frame %d asked for before it came\n", index);
+      std::exit(2);
+    }
+    return none;
+  }
   int64_t next_frame_cycle() const { return next_frame_cycle_; }
   int l1a_count() const { return static_cast<int>(l1as_.size()); }
   int words_accepted() const { return words_; }
