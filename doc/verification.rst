@@ -1336,7 +1336,9 @@ name that test: m40 and m69 (``reset_sweep_small``), m85
 events), and m71 and m87 (``sums_tb``). The other rows of zvj_sums,
 zvj_sums_store, zvj_sums_tree and zvj_sums_vector were killed by
 ``met_accuracy_small`` and now name ``sums_tb``, whose mutant builds take
-about 10 s against about a minute for the harness.
+about 10 s against about a minute for the harness. m43 and m44 of
+zvj_frame_tx now name ``random_small_s4``, which kills them as
+``l1a_readout_small`` did and is already run for other rows.
 
 m71 (the MET store written on every cycle but a MET capture) and m87
 survive every top-level test, because link_rx keeps the event's tag on the
