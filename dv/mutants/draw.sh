@@ -60,8 +60,8 @@ for spec in "$@"; do
     zvj_cordic) test=cordic_tb ;;
     zvj_readout* | zvj_ram_sp | zvj_fifo) test=readout_tb ;;
     zvj_link_rx | zvj_crc16 | zvj_evq | zvj_lane_count) test=link_chaos_small ;;
-    zvj_sums*) test=met_accuracy_small ;;
-    zvj_frame_tx) test=l1a_readout_small ;;
+    zvj_sums*) test=sums_tb ;;
+    zvj_frame_tx) test=random_small_s4 ;;
     zvj_eg_tau*) test=isolation_small ;;
     zvj_regs*) test=registers_small ;;
     zvj_calib_table | zvj_iso_table) test=tables_live_small ;;
