@@ -178,10 +178,10 @@ begin=$SECONDS
 # One build of the unchanged tree fills the compiler cache, so the first
 # rows do not each compile the whole model at once. It uses the paths of a
 # row's copy, which the cache sees relative to build/.
-binaries=$(tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
-  [[ "$ids" == *" $id "* && "$proved" != *" $id "* ]] || continue
-  command=$(test_command "$test") && echo "${command%% *}"
+tests=$(tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
+  [[ "$ids" == *" $id "* && "$proved" != *" $id "* ]] && test_command "$test" > /dev/null && echo "$test"
 done | sort -u)
+binaries=$(for test in $tests; do command=$(test_command "$test") && echo "${command%% *}"; done | sort -u)
 if [ -n "$binaries" ]; then
   base=$work/base
   rm -rf "$base"
@@ -194,9 +194,6 @@ if [ -n "$binaries" ]; then
 
   # Every test that judges a row must pass on the unchanged tree, or its
   # kills would prove nothing.
-  tests=$(tail -n +2 "$table" | while IFS=$'\t' read -r id file line class old new test; do
-    [[ "$ids" == *" $id "* && "$proved" != *" $id "* ]] && test_command "$test" > /dev/null && echo "$test"
-  done | sort -u)
   failing=$(for test in $tests; do echo "$test"; done | xargs -P "${MUTANT_JOBS:-2}" -I {} bash -c '
     cd "$0" && timeout 900 $(test_command {}) > "$1/base_{}.log" 2>&1 || echo {}' "$base" "$root/$work")
   if [ -n "$failing" ]; then
