@@ -1326,10 +1326,14 @@ left open. The whole table fits in CI because each row is cheap:
 * A top-level test of a mutant ends at its first failure
   (``--stop-at-failure``).
 
-A row that is neither killed nor proved
-equivalent fails the run unless it is waived in ``dv/mutants/waived.tsv``
-(two rows at most, each with its reason) or listed with its reason in
-``dv/tests/known_issues.txt``. A row names the test that kills it. Rows
+A row is killed only when its test ends with status 1, which a testbench
+gives for a failure it counted. A crash, a setup error, a time-out, a line
+that is gone and a failed proof leave the row open. Before the rows, every
+test that judges one runs on the unchanged tree with the same command and
+must pass. A row that is neither killed nor proved equivalent fails the run
+unless it is waived in ``dv/mutants/waived.tsv`` (two rows at most, each
+with its reason) or listed with its reason in ``dv/tests/known_issues.txt``,
+and either covers only a row that survives or does not build. A row names the test that kills it. Rows
 that survived the test first named and were killed by a test added later
 name that test: m40 and m69 (``reset_sweep_small``), m85
 (``thresholds_small``, the only scenario that changes TAU_SEED between
