@@ -94,10 +94,14 @@ implementation notes (section "Flow").
 ## Measured results
 
 The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
-HOME) on revision cf16c7c, where all 154 top-level tests pass. It took 60
-minutes, beside a layout on five cores for its first 40 minutes, with the
-mutant stage on one row per unit (17 rows, 16 killed and m03 waived). Later
-revisions changed documents and the line numbers of two mutant rows only.
+HOME, held to two cores with `taskset`) on revision fa02b2a, where all 154
+top-level tests pass, 71 at 64 x 72 in `make test-full` and 83 at 16 x 24 in
+the coverage build. It took 49 minutes, 26 of them in the mutant
+stage on every row of the table. Later revisions changed documents, the
+default tests of `draw.sh` and one walk of the table in `run.sh` (checked on
+four rows). The tests of the rows that name cf16c7c pass in this run, but
+their figures were not read again from it. The RTL has not changed since
+that revision but for an assertion.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
@@ -107,10 +111,10 @@ revisions changed documents and the line numbers of two mutant rows only.
 | readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules | cf16c7c |
 | 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | cf16c7c |
 | MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.075 GeV (1.750 GeV against 1.675 GeV, `isolation_entries_small`), so every event is at least 0.178 GeV inside the limit. MHT stays at least 0.193 GeV inside it | cf16c7c |
-| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,814), 100.0 % of branches (532), 32 of 32 cover points hit | cf16c7c |
+| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,814), 100.0 % of branches (532), 32 of 32 cover points hit | fa02b2a |
 | the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") | 5024039 |
-| sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | cf16c7c |
-| mutants | `make mutants-all`, `make mutants` | 82 rows, at least two in every RTL file with logic but zvj_jet, zvj_sort_rank and zvj_sort_net: 70 killed, 9 proved equivalent, 2 waived, 1 listed as a known issue (verification notes, section "Mutants", for the revision of each row) | 8c70f54 to e9c394f |
+| sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | fa02b2a |
+| mutants | `make mutants` (in `make ci`) | 87 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank: 75 killed, 11 proved equivalent, m63 waived as it does not elaborate, none open (verification notes, section "Mutants") | fa02b2a |
 | 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +607 ps, 1,263,796 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d3b7052 |
 | gate-level netlist equal to the model | `make gatesim` (`gatesim-compare`, 16 x 24 netlist) | every event and record of the four `gatesim_*_small` stimuli matched the model, with L1As and o_busy, saturated towers, lane faults, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | d3b7052 |
 | known outputs after reset from X | `make gatesim` (`gatesim-reset`, same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | d3b7052 |
