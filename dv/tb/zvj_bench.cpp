@@ -310,8 +310,7 @@ void Bench::tick() {
   }
   was_reset_ = !rst_n;
   ++cycle_;
-  if (options_.stop_at_failure &&
-      (failed_ || interface_failures_ || register_failures_ || accuracy_failures_ || target_failures_)) {
+  if (options_.stop_at_failure && failure_counted()) {
     std::cout << "zvj_sim: stopped at the first failure, cycle " << cycle_ << "\n";
     std::exit(1);
   }
@@ -1896,10 +1895,7 @@ int Bench::finish() {
     std::cout << "zvj_sim: frames checked for latency, framing and MET accuracy, not compared with the model "
                  "(--compare)\n";
   std::cout << "zvj_sim: " << passed_ << " events passed, " << failed_ << " failed\n";
-  return (failed_ || interface_failures_ || register_failures_ || accuracy_failures_ || target_failures_ ||
-          passed_ == 0)
-             ? 1
-             : 0;
+  return failure_counted() || passed_ == 0 ? 1 : 0;
 }
 
 }  // namespace zvj_tb

@@ -294,6 +294,9 @@ class Bench {
   std::array<uint64_t, kOutcomes> outcomes_{};
   std::array<uint64_t, kOwnOutcomes> own_{};
   int target_failures_ = 0;
+  bool failure_counted() const {
+    return failed_ || interface_failures_ || register_failures_ || accuracy_failures_ || target_failures_;
+  }
   std::set<uint64_t> wrap_before_, wrap_after_;  // orbits with a matched L1A close to their start
   uint64_t own_l1as_ = 0;
   uint64_t unjudged_l1as_ = 0;
