@@ -599,6 +599,11 @@ TOWER_MASK read zero and ignore writes.
      - RW
      - 1 for every lane
      - lanes 31:0, 63:32, 71:64
+   * - 0x03C
+     - VERSION
+     - RO
+     - 0x00000100
+     - ``[7:0]`` MINOR, ``[15:8]`` MAJOR (release 1.0)
    * - 0x040
      - L1A_RECEIVED
      - RO

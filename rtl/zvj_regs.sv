@@ -56,6 +56,7 @@ module zvj_regs
   localparam int FIXED_EVENT_COUNT = 11;
   localparam int FIXED_LANE_ENABLE = 12;
   localparam int N_LANE_ENABLE = 3;
+  localparam int FIXED_VERSION = 15;
   localparam int FIXED_READOUT_COUNT = 16;
   localparam int N_READOUT_COUNT = 8;
 
@@ -65,6 +66,8 @@ module zvj_regs
 
   // RESET VALUES
   localparam logic [31:0] ID_VALUE = 32'h5A56_4A01;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
   localparam logic CTRL_ENABLE_RESET = 1'b1;
   localparam logic [3:0] BUSY_THRESHOLD_RESET = 4'd3;
   localparam thresholds_t THRESHOLDS_RESET = '{
@@ -185,11 +188,11 @@ module zvj_regs
 
     case (region)
       REGION_FIXED: begin
-        mapped = (int'(fixed_index) < FIXED_LANE_ENABLE + N_LANE_ENABLE)
+        mapped = (int'(fixed_index) <= FIXED_VERSION)
             || (int'(fixed_index) >= FIXED_READOUT_COUNT
             && int'(fixed_index) < FIXED_READOUT_COUNT + N_READOUT_COUNT);
         read_only = (int'(fixed_index) == FIXED_ID) || (int'(fixed_index) == FIXED_STATUS)
-            || (int'(fixed_index) == FIXED_EVENT_COUNT)
+            || (int'(fixed_index) == FIXED_EVENT_COUNT) || (int'(fixed_index) == FIXED_VERSION)
             || (int'(fixed_index) >= FIXED_READOUT_COUNT);
       end
       REGION_GAIN: mapped = int'(table_index) < N_ETA;
@@ -222,6 +225,7 @@ module zvj_regs
       FIXED_HT_THRESHOLD: fixed_word[15:0] = thresholds_r.ht_threshold;
       FIXED_BUSY_THRESHOLD: fixed_word[3:0] = busy_threshold_r;
       FIXED_EVENT_COUNT: fixed_word = event_count_r;
+      FIXED_VERSION: fixed_word[15:0] = {VERSION_MAJOR, VERSION_MINOR};
       default: begin
         for (int lane = 0; lane < N_PHI; lane++) begin
           if (int'(fixed_index) == FIXED_LANE_ENABLE + lane / 32) begin
@@ -445,6 +449,8 @@ module zvj_regs
     else $fatal(1, "zvj_regs: grid %0d x %0d does not fit the register map", N_ETA, N_PHI);
     assert (TABLE_READ_LAT == 1)
     else $fatal(1, "zvj_regs: stage 2 takes the table read data one cycle after the request");
+    assert (FIXED_VERSION == FIXED_LANE_ENABLE + N_LANE_ENABLE && FIXED_VERSION < FIXED_READOUT_COUNT)
+    else $fatal(1, "zvj_regs: VERSION overlaps another register");
   end
 
   logic             setup_phase;

@@ -79,6 +79,14 @@
                                  : ((1u << (ZVJ_N_PHI - 32 * (n))) - 1u))
 #define ZVJ_LANE_ENABLE_RESET(n) ZVJ_LANE_ENABLE_MASK(n)
 
+/* VERSION of the block, read only */
+#define ZVJ_VERSION 0x03Cu
+#define ZVJ_VERSION_RESET 0x00000100u
+#define ZVJ_VERSION_MINOR_SHIFT 0u
+#define ZVJ_VERSION_MINOR_MASK 0x000000FFu
+#define ZVJ_VERSION_MAJOR_SHIFT 8u
+#define ZVJ_VERSION_MAJOR_MASK 0x0000FF00u
+
 /* READOUT COUNTERS, 32 bits, saturating */
 #define ZVJ_L1A_RECEIVED 0x040u
 #define ZVJ_L1A_MATCHED 0x044u
