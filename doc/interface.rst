@@ -18,7 +18,8 @@ specification.
 The grid has ``N_ETA`` eta indices (64) and ``N_PHI`` phi indices (72). A
 reduced build (16 x 24) is made with the macros ``ZVJ_N_ETA`` and
 ``ZVJ_N_PHI``. Every rule below holds for both sizes, with 72 and 64 read as
-``N_PHI`` and ``N_ETA``.
+``N_PHI`` and ``N_ETA``, and with a lane frame of ``N_ETA + 2`` slots whose
+trailer is slot ``N_ETA + 1`` in place of 66 slots and slot 65.
 
 Ports
 -----
@@ -227,7 +228,7 @@ Lane checks
      - set
      - no
      - header error
-   * - valid low in a tower slot, lane live at slot 0
+   * - valid low in a tower slot, lane live
      - zero from that slot to the end of the event
      - set
      - no
@@ -239,7 +240,9 @@ Lane checks
      - set
      - trailer error
 
-A disabled lane's towers are zero, and it is never flagged or counted. Each
+An enabled lane is live from slot 0, when its header is valid and carries the
+reference BX ID, until the first tower slot in which its valid is low. A
+disabled lane's towers are zero, and it is never flagged or counted. Each
 lane is counted at most once per event in each counter. A zeroed tower has
 zero EM and hadronic ET, zero fine-grain bits, and is dead (design notes,
 "Calibration").
@@ -267,8 +270,8 @@ A lane's trailer is checked while its towers are already in use, because
 holding an event until its CRC is known would cost 65 cycles against a
 latency limit of 48. The towers of a lane with a trailer error are therefore
 used, and LINK_ERROR tells the global trigger to veto the event. A lane that
-fails at the header costs a header error and nothing else, so one dead or
-slipped fibre never vetoes events.
+fails at the header costs a header error and nothing else, so with three
+or more lanes enabled one dead or slipped fibre never vetoes events.
 
 Global trigger frame
 --------------------
@@ -419,7 +422,7 @@ which takes at most 14 cycles after the L1A, plus the five beats of a frame
 already under way.
 
 An L1A is matched against every valid slot at once. The outcome is exactly
-one of:
+one of the following, the first row that applies:
 
 .. list-table::
    :header-rows: 1
@@ -437,9 +440,10 @@ one of:
    * - otherwise
      - L1A_MATCHED counted, event copied to the derandomizer
 
-Every L1A outside reset counts in L1A_RECEIVED. The derandomizer holds 12
-events. ``o_busy`` is high while the number of free entries is at or below
-``BUSY_THRESHOLD``.
+An L1A counts in L1A_RECEIVED and takes one outcome when ``i_rst_n`` is high
+in its cycle and the two after it. Otherwise it is dropped. The derandomizer
+holds 12 events. ``o_busy`` is high while the number of free entries is at
+or below ``BUSY_THRESHOLD``, as defined below.
 
 The rules where events meet in the ring and the derandomizer are:
 
@@ -458,23 +462,26 @@ The rules where events meet in the ring and the derandomizer are:
   completes, and is free again from the cycle in which the record's last word
   is accepted. An L1A whose match completes in that cycle or later can use
   it, so whether the derandomizer is full is judged two cycles after the
-  L1A, counting the record finished in that cycle as free. ``o_busy`` is registered and
-  follows the free count one cycle later, so it rises three cycles after the
-  L1A that takes the entry. Upstream must allow for this in its reaction
-  time. If upstream sends no L1A from ``R`` cycles after the first cycle of
-  ``o_busy`` high on, and ``BUSY_THRESHOLD`` is at least ``(R + 2) / 11``
-  rounded down, no L1A is refused for overflow. For ``R`` up to 19 a
-  threshold of 1 is enough.
+  L1A, counting the record finished in that cycle as free.
+* ``o_busy`` is registered. It is high in cycle ``c + 1`` when the free
+  entries left at the end of cycle ``c``, after that cycle's match and
+  finished record, are at or below the BUSY_THRESHOLD held in cycle ``c``.
+  It therefore rises three cycles after the L1A that takes the entry, and
+  falls in the cycle after the last word of a record is accepted. Upstream
+  must allow for this in its reaction time. If upstream sends no L1A from
+  ``R`` cycles after the first cycle of ``o_busy`` high on, and
+  ``BUSY_THRESHOLD`` is at least ``(R + 2) / 11`` rounded down, no L1A is
+  refused for overflow. For ``R`` up to 19 a threshold of 1 is enough.
 * Records leave in L1A order. Inside a record ``o_daq_tvalid`` stays high
   until the last word is accepted. With ``i_daq_tready`` high, the first word
   of a record leaves within 24 cycles of the later of its match and the end
   of the previous record.
 * The L1A count in word 0 is the low 12 bits of the number of L1As received
   since reset, counting this one. It does not follow CNT_CLEAR and does not
-  saturate.
+  saturate, so it can differ from the L1A_RECEIVED register.
 
-Records leave in L1A order on the AXI4-Stream port, 21 words each, with
-``o_daq_tlast`` on word 20. ``o_daq_tdata`` and ``o_daq_tlast`` hold while
+Records leave on the AXI4-Stream port, 21 words each, with ``o_daq_tlast``
+on word 20. ``o_daq_tdata`` and ``o_daq_tlast`` hold while
 ``o_daq_tvalid`` is high and ``i_daq_tready`` is low.
 
 .. list-table::
@@ -483,9 +490,8 @@ Records leave in L1A order on the AXI4-Stream port, 21 words each, with
    * - word
      - content
    * - 0
-     - ``[23:0]`` event number, ``[35:24]`` BX ID, ``[47:36]`` L1A_RECEIVED
-       after this L1A (low 12 bits), ``[55:48]`` header beat bits 47:40,
-       ``[63:56]`` 0x5A
+     - ``[23:0]`` event number, ``[35:24]`` BX ID, ``[47:36]`` L1A count,
+       ``[55:48]`` header beat bits 47:40, ``[63:56]`` 0x5A
    * - 1 + 4b + w, b = 0..4, w = 0..3
      - frame beat ``b``, bits ``[64w+63:64w]``
 
@@ -498,12 +504,14 @@ register stages. The first access cycle of a read is its sample cycle, in
 which the addressed word is picked from the registers (a table word by the
 unit that holds the table), and ``o_pready`` is high in the third access
 cycle with ``o_prdata`` and ``o_pslverr``. ``o_pready`` is high only in the
-access cycle that completes a transfer, and ``o_pslverr`` only with it. While ``i_rst_n`` is low, ``o_pready`` is low and no transfer
-completes. Unmapped addresses, and writes to read-only registers, complete
-with ``o_pslverr`` high, read data zero and no effect. Writes honour
-``i_pstrb``. Lanes at or above ``N_PHI`` and eta indices at or above
-``N_ETA`` are unmapped in the tables, and their bits in LANE_ENABLE and
-TOWER_MASK read zero and ignore writes.
+access cycle that completes a transfer, and ``o_pslverr`` only with it.
+While ``i_rst_n`` is low, ``o_pready`` is low and no transfer completes. A
+read of an unmapped address completes with ``o_pslverr`` high and read data
+zero. A write to an unmapped address or to a read-only register completes
+with ``o_pslverr`` high and has no effect. ``o_prdata`` carries meaning only
+when a read completes. Writes honour ``i_pstrb``. Lanes at or above
+``N_PHI`` and eta indices at or above ``N_ETA`` are unmapped in the tables,
+and their bits in LANE_ENABLE and TOWER_MASK read zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -754,9 +762,12 @@ Counters and registers that meet
   the same cycle reads zero.
 * STICKY bits are set by hardware and cleared by writing 1. A set and a
   clear in the same cycle leave the bit set.
-* Thresholds, LANE_ENABLE and CTRL.ENABLE apply per event. An event uses
-  the register values sampled by the same rising edge that samples its header
-  words. A write completing at that edge or later applies to the next event.
+* JET_SEED to HT_THRESHOLD, LANE_ENABLE and CTRL.ENABLE apply per event. An
+  event whose header words are at the lanes in cycle ``n`` uses the values
+  written by transfers completing in cycle ``n - 1`` or earlier. A write
+  completing in cycle ``n`` or later applies to the next event.
+  BUSY_THRESHOLD is not taken per event. A write to it completing in cycle
+  ``w`` is used for ``o_busy`` from cycle ``w + 2`` on.
 * A table write (GAIN, TOWER_MASK, EG_ISO_LUT, TAU_ISO_LUT) completing in
   cycle ``w`` reaches its table at the end of cycle ``w + 1``. A column is
   named by the cycle of its slot, and a cluster by the slot of its centre
@@ -796,18 +807,45 @@ Reset
 -----
 
 There is one clock domain and one reset. While ``i_rst_n`` is low no frame
-opens, frames in flight are dropped, L1As are ignored and not counted, APB
-transfers do not complete, and every register, counter, queue, ring slot and
-derandomizer entry returns to its reset state. ``o_gt_valid``,
-``o_gt_first``, ``o_gt_last``, ``o_daq_tvalid``, ``o_daq_tlast`` and
-``o_busy`` are registered, so they are low from the second cycle of reset
-on and still show the value of the cycle before in the first. In the first cycle after
-``i_rst_n`` returns high a header at the lane inputs opens a frame normally,
-an APB write access phase completes, and a read access phase is the sample
-cycle of the read, which completes with the reset values two cycles later. A
-read whose wait states are cut by reset is sampled again in the first cycle
-after it. Event numbers restart at 0. ``o_pslverr`` is low from the first
-cycle after reset until a read or write completes with an error. Datapath
-flops are not reset, so ``o_gt_data`` and ``o_daq_tdata`` carry no meaning
-while their valid is low. Every valid bit and event tag is reset, so no
-stale value is sent as valid.
+opens, L1As are ignored and not counted, APB transfers do not complete
+(``o_pready`` and ``o_pslverr`` are low), and every register, table,
+counter, queue, ring slot and derandomizer entry returns to its reset state.
+Event numbers restart at 0.
+
+``o_gt_valid``, ``o_gt_first``, ``o_gt_last``, ``o_daq_tvalid``,
+``o_daq_tlast`` and ``o_busy`` are registered, so they are low from the
+second cycle of reset on and still show the value of the cycle before in the
+first. A reset drops every event and record in flight, from the lane
+inputs to the ports. A frame or record under way on ``o_gt`` or the DAQ port
+ends with the beat or word shown in the first cycle of reset, without its
+last beat or TLAST, and is never resumed.
+
+In the first cycle after ``i_rst_n`` returns high a header at the lane
+inputs opens a frame normally, an APB write access phase completes, and a
+read access phase is the sample cycle of the read, which completes with the
+reset values two cycles later. A read whose wait states are cut by reset is
+sampled again in the first cycle after it. After reset ``o_busy`` stays low
+until matched L1As bring the free entries down to BUSY_THRESHOLD (reset
+value 3), and the other registered outputs stay low until the first frame
+beat or record word. Datapath flops are not reset, so ``o_gt_data`` and
+``o_daq_tdata`` carry no meaning while their valid is low. Every valid bit
+and event tag is reset, so no stale value is sent as valid.
+
+Revision read
+-------------
+
+This text was read statement by statement against the RTL at revision
+2df8b20. The register map, the APB rules and the update delays were read
+against zvj_regs.sv, zvj_regs_read.sv, zvj_calib_table.sv, zvj_calib.sv,
+zvj_iso_table.sv, zvj_eg_tau_iso.sv, zvj_eg_tau.sv and zvj_win_info.sv, and
+``sw/zvj_regs.h`` against the map. The lane frame and its checks were read
+against zvj_link_rx.sv, zvj_crc16.sv and zvj_lane_count.sv, the global
+trigger frame against zvj_frame_tx.sv, zvj_evq.sv and zvj_pkg.sv, readout
+against zvj_readout.sv, zvj_readout_match.sv, zvj_readout_stream.sv and
+zvj_fifo.sv, and the reset rules in every one of these units. Not read were
+the algorithm units (jet, eg_tau windows, sort, sums), so the values of the
+object and sum fields rest on the design notes, and the reset of their valid
+bits on the reset tests. The 24-cycle bound on a
+record's first word and the unbroken ``o_daq_tvalid`` inside a record were
+not derived by reading, and rest on the readout formal proof at reduced
+sizes and on the harness tests.
