@@ -10,13 +10,15 @@ DAQ side.
 
 .. code-block:: text
 
-   lanes --> link_rx --> calib --+--> jet -------+--> sort --> frame_tx --> GT frame
-              |   |              |    | sum9     |              ^    |
-              |   |              |    v          |              |    v
-              |   |              +--> eg_tau ----+              |  readout --> AXI4-Stream
-              |   |              +--> sums ---------------------+
-              |   +-- event-info queue -----------------------> frame_tx
-              +------ threshold snapshot bank (by event tag) --> every unit
+   lanes --> link_rx --> calib --+--> jet -----+-------------> sort --------+
+              |   |        |     |    | sum9   | candidates     ^           |
+              |   |        |     |    v        |                |           v
+              |   |        |     +--> eg_tau --|----------------+     +--> frame_tx --> GT frame
+              |   |        |     |             v                      |       |
+              |   |        |     +---------> sums --------------------+       v
+              |   |        +-- event SAT -----------------------------+    readout --> AXI4-Stream
+              |   +-- event-info queue -------------------------------+
+              +------ threshold snapshot bank (by event tag) --> calib, jet, eg_tau, sums
    APB --> regs --> link_rx (enable, lane enable, thresholds)
              +----> table port --> calib (gains, masks)
              +----> table port --> eg_tau (isolation tables)
@@ -62,54 +64,80 @@ Unit boundaries and latency
 ---------------------------
 
 Latencies are in the package (``zvj_pkg``). A column at the lane inputs in
-cycle ``t`` leaves link_rx in cycle ``t+4``.
+cycle ``t`` leaves link_rx in cycle ``t+4``, so the last column, at the lane
+inputs in ``T-1``, leaves in ``T+3``. The table counts the pipeline registers
+of each unit and gives the cycle in which the last item of an event leaves
+it.
 
 .. list-table::
    :header-rows: 1
+   :widths: 12 50 16 22
 
-   * - point
-     - cycle (last column, or event)
-     - allocation
-   * - column leaves link_rx
-     - T+3
-     - ``RX_LAT`` 4, input registers and header decision
-   * - column leaves calib
-     - T+6
+   * - unit
+     - stages
+     - constant
+     - last item leaves
+   * - link_rx
+     - three alignment stages, the header decision in the third, and the
+       output register
+     - ``RX_LAT`` 4
+     - column, T+3
+   * - calib
+     - table read and mask, gain, clamp and tower ET
      - ``CAL_LAT`` 3
-   * - rho of the column
-     - T+12
-     - ``RHO_LAT`` 6 behind its column
-   * - event SAT flag
-     - T+8
-     - ``SAT_LAT`` 2 behind the last column
-   * - centre decided in jet
-     - T+18
-     - ``WIN_LAT`` 12 after the centre column leaves calib (four columns of
-       window and eight cycles)
-   * - centre decided in eg_tau
-     - T+19
-     - ``CLU_LAT`` 13, one cycle more for tau isolation from the jet sums
-   * - lists held in sort
-     - T+37
-     - ``SORT_HOLD``, 19 cycles after the last jet centre, 18 after the last
-       cluster centre
-   * - Ex and Ey ready, MET captured
-     - T+12, T+28
-     - CORDIC 16
-   * - MHT components, MHT captured
-     - T+24, T+40
-     - same CORDIC
-   * - header and list beats
-     - T+38 to T+41
+     - column, T+6
+   * - calib, rho
+     - tower select, sum tree of four stages, scale, behind the column at
+       the calib output
+     - ``RHO_LAT`` 6
+     - rho, T+12
+   * - calib, SAT
+     - column OR, event register, behind the column at the calib output
+     - ``SAT_LAT`` 2
+     - event SAT flag, T+8
+   * - jet
+     - strips 3, four more columns for the window 4, seed and 9 x 9 sums 2,
+       pile-up subtraction and candidate lanes 3
+     - ``WIN_LAT`` 12
+     - candidates and sum9, T+18
+   * - eg_tau
+     - strips 3, three more columns 3, seeds, clusters and e/gamma
+       isolation 3, lanes 1, table entry 1, e/gamma bit and tau bound 1, tau
+       bit from sum9 1
+     - ``CLU_LAT`` 13
+     - candidates, T+19
+   * - sort
+     - input register, column network (``NET_DEPTH``), running merge 2,
+       event merge 2 and hold register, the hold loaded 19 cycles after
+       the last jet candidates and 18 after the last clusters
+     - ``SORT_HOLD`` 37
+     - lists held from T+37
+   * - sums, MET
+     - value select 1, per-phi totals and vector sum 5, CORDIC 16
+     - ``CORDIC_LAT`` 16 in zvj_sums
+     - X and Y T+12, MET captured T+28
+   * - sums, MHT
+     - the same behind the jet candidates
      -
-   * - sums beat
-     - T+42
-     - 6 cycles of margin to 48
+     - X and Y T+24, MHT captured T+40, held from T+41
+   * - frame_tx
+     - delay line from the last column at the link_rx output, one beat
+       register
+     - ``FRAME_FIRST`` 38, ``FRAME_LAST`` 42
+     - header T+38, lists T+39 to T+41, sums T+42
 
-The candidates of centre ``c`` leave jet in the cycle after its window is
-complete plus the pipeline, that is ``WIN_LAT`` cycles after column ``c``
-left calib. The raw 9 x 9 sums and saturated-tower counts leave jet in the
-same cycle as the candidates of their column.
+The frame's last beat leaves 42 cycles after the trailer, 6 cycles inside
+the latency limit of 48. The column network has 10 stages for the jets and
+12 for the clusters at 64 x 72, and 6 and 8 at 16 x 24. The sort needs
+``NET_DEPTH + 6`` cycles from the last candidates to the hold register, so
+the cluster lists at 64 x 72 have no spare cycle and the jet lists three.
+frame_tx reads the header fields and the SAT flag in ``T+37``, each list in
+the cycle before its beat and the sums in ``T+41``.
+
+The candidates of centre ``c`` leave jet ``WIN_LAT`` cycles after column
+``c`` left calib: four columns until the window is complete and eight
+cycles of pipeline. The raw 9 x 9 sums and saturated-tower counts leave jet
+in the same cycle as the candidates of their column.
 
 Tables
 ------
@@ -118,9 +146,10 @@ Each table is held in the unit that reads it: the gains and tower masks in
 calib (``zvj_calib_table``), both isolation tables in eg_tau
 (``zvj_iso_table``, one instance per kind inside ``zvj_eg_tau_iso``). They are
 flops, because every entry has a reset value and each is read once per column
-by one index. regs keeps the address decode and drives one table port per
-unit (``table_req_t``). A write leaves regs one cycle after its APB transfer
-completes and is applied at the end of that cycle. A read request leaves in
+by one index. regs decodes the region of each transfer and drives one table
+port per unit (``table_req_t``), and the unit decodes the entry. A write
+leaves regs one cycle after its APB transfer completes and is applied at the
+end of that cycle. A read request leaves in
 the sample cycle of the APB read, and the unit returns the word from its
 read-data register in the next cycle, where it enters the second stage of
 the read multiplexer in regs.
@@ -239,19 +268,26 @@ Sorting
 -------
 
 Each list is kept by one instance of ``zvj_sort_topk``. Per cycle the
-column's candidates go through a bitonic network, one compare-exchange level
-per stage, that reduces them to the column's top ``k`` outside any loop.
-The merge into the running list takes a compare cycle and a select cycle, so
-even and odd columns go to two running lists, which are merged once after
-the event's last column. A list restarts on a column with the first flag or
-a new tag, never on a gap. The final list is loaded into a hold register a
-fixed number of cycles after the last column (``SORT_HOLD``) and stays until
-the next event's load.
+column's candidates go through a pipelined network that reduces them to the
+column's top ``k`` outside any loop. Bitonic sorters on groups of lanes take
+one compare-exchange level per stage, and a tree of merges then takes a
+compare and a select stage per level. The jet lists use one 16-lane sorter
+at 64 x 72, the cluster lists 8-lane sorters and three merge levels. The
+merge into the running list also takes a compare cycle and a select cycle,
+so columns go to two running lists by cycle parity, which are merged once
+after the event's last column. A list restarts on a column with the first
+flag or a new tag, never on a gap. The final list is loaded into a hold
+register a fixed number of cycles after the last column, so it is held from
+``T+SORT_HOLD``, and stays until the next event's load.
 
 Both running lists must see columns of the event, so an event has at least
-two contiguous columns, and the merged list must be loaded before the next
-event's merge, so events start at least 18 cycles apart. Every grid of at
-least 16 eta columns meets both.
+two contiguous columns. The merged list must be loaded before the next
+event's merge overwrites it, which needs the last columns of two events at
+least ``LATENCY - NET_DEPTH - 5`` cycles apart (parameters of
+zvj_sort_topk), 8 cycles at most for the lists of either grid. Frames are
+at least ``N_SLOT`` cycles apart, so every grid of at least 16 eta columns
+meets both. The sort proofs assume first
+columns at least 18 cycles apart.
 
 Energy sums
 -----------
@@ -395,4 +431,20 @@ matched L1A and its frame, and no property needs a depth per record.
 
 Every check is also a concurrent assertion in readout_sva, bound into the
 same harness and run by ``make formal-sva`` in Verilator, at the proof size
-and at the full size.
+and at the full size, both on the 16 x 24 grid.
+
+Notes against the RTL
+---------------------
+
+At revision 2df8b20 every section above but "Readout proofs" was read
+against ``rtl/*.sv``: the algorithms, the column stream, each stage count
+and cycle of the latency table against the pipeline registers of the units
+and the constants of ``zvj_pkg``, the tables, the readout sizes and
+``zvj_ram_sp``, and the sizes of the readout testbench against
+``dv/unit/unit.mk``. "Readout proofs" was read against
+``dv/formal/readout.sby`` and ``dv/formal/formal.mk`` for sizes, depths and
+engines only, and the proof harness was not read. The phi and CORDIC
+constants were read as code, not recomputed. These notes give no account of
+link errors and reset, which the interface specification covers, and the
+error and reset paths of link_rx, regs and readout were read only where a
+statement above rests on them.

@@ -89,8 +89,8 @@ generator at the run's pile-up and occupancy. Random gaps between frames are
 zero cycles in six cases of ten, 1 to 20 cycles in three and 100 cycles in
 one.
 A quiet background is a random event at an eighth of the pile-up. The
-scenarios from ``readout`` down to ``bit_race`` start every frame on one of
-the node's crossings.
+scenarios from ``readout`` down to ``bit_race``, except ``expiry_live`` and
+``copy_phases``, start every frame on one of the node's crossings.
 
 .. list-table::
    :header-rows: 1
@@ -176,8 +176,8 @@ the node's crossings.
        exactly half the lanes with a valid header and the rest with the
        header word but valid low or with valid high and a wrong marker, so
        no frame may open, a BX ID vote that those lanes would turn, and
-       half the lanes or one lane less with a flipped BX ID bit. The scenario requires
-       ``link_corners``.
+       half the lanes or one lane less with a flipped BX ID bit. Its tests
+       require ``link_corners``.
      - ``link_corners``, ``link_corners_small``
    * - ``counter_saturation``
      - Empty events with one dead lane and one lane failing its CRC. The
@@ -284,8 +284,10 @@ the node's crossings.
        between transfers. Working values and ``--events`` events follow.
      - ``apb_strobes_small``
    * - ``readout``
-     - Random events on the node's crossings, with one crossing of the node
-       in four frame lengths left empty. After seven eighths of the events
+     - Random events on the node's crossings. One frame in ``4 F`` at
+       random, with ``F`` the crossings per frame (6 at 64 x 72, 2 at
+       16 x 24), skips one crossing of the node, a quarter of a crossing
+       per frame on average. After seven eighths of the events
        the read-only readout counters are written and read, DERAND_OVERFLOW
        is cleared by W1C and the counters by CNT_CLEAR, and the rest follow.
        L1As come from the upstream model.
@@ -320,8 +322,9 @@ the node's crossings.
        still written. Each frame gets an L1A in the last cycle of its ring
        age or the cycle after it, and one in four an earlier one as well,
        which makes the later L1A a duplicate or finds the slot expired.
-       Every other frame is placed so that one of its beats on ``o_gt``
-       falls in the cycle of the next such L1A still ahead.
+       Half the frames, where the gap allows, are placed so that one of
+       their beats on ``o_gt`` falls in the cycle of the next such L1A still
+       ahead.
      - ``readout_expiry_live``, ``readout_expiry_live_small``, ``readout_latency_500_small``
    * - ``copy_phases``
      - Frames back to back, so ring writes fill 5 cycles of every frame
@@ -427,10 +430,10 @@ the node's crossings.
        lone seed sits on a raised background whose area subtraction leaves
        -1, 0 or 1. In the fourth a 9 x 9 block of unsaturated towers has a
        sum less the subtraction of 0xFFFE, 0xFFFF, 0x10000 or above, with a
-       saturated jet elsewhere in every other such event. In the fifth
+       saturated jet elsewhere in half of them, at random. In the fifth
        PU_THRESHOLD lies above every tower, so the subtraction of a full
        window exceeds 16 bits, and it leaves -1, 0, 1 or more, with a
-       saturated EM tower below the seed in every other such event. Before
+       saturated EM tower below the seed in half of them. Before
        every event JET_SEED, PU_THRESHOLD, MET_THRESHOLD and HT_THRESHOLD
        are written at a tower or jet value of that event or one above it,
        where the kind does not set them. In turn, the event's last write
@@ -440,11 +443,12 @@ the node's crossings.
        does, and the run fails when it misses its cycle.
      - ``jet_limits``, ``jet_limits_small``
    * - ``jet_ties``
-     - In turn, 13 to 16 lone seeds in columns five apart and spread around
-       the ring, of one ET, of two adjacent ET values with the lower one at
-       the list's cut, or saturated, and two pairs of equal towers across
-       the phi seam within a 9 x 9 window, one pair on or next to the first
-       eta column and one on or next to the last.
+     - In turn, at least 13 lone seeds in columns five apart and spread
+       around the ring (13 to 16 at 16 x 24, up to 182 at 64 x 72), of one
+       ET, of two adjacent ET values with the lower one at the list's cut,
+       or saturated, and two pairs of equal towers across the phi seam
+       within a 9 x 9 window, one pair on or next to the first eta column
+       and one on or next to the last.
      - ``jet_ties``, ``jet_ties_small``
    * - ``met_axes``
      - Towers and their mirror images about the x axis, the y axis and both
@@ -453,8 +457,9 @@ the node's crossings.
        below JET_SEED are mirrored as well. The other turns take events
        whose sums cancel exactly (empty, opposite lanes, lanes a third of a
        turn apart), a saturated half ring along an axis, which gives the
-       largest MET, and saturated jets in every fifth column on two or
-       three lanes five apart, which give an MHT several times larger.
+       largest MET, and saturated jets in every fifth column on lanes five
+       apart (five lanes at 64 x 72, two or three at 16 x 24), which give an
+       MHT several times larger.
      - ``met_axes``, ``met_axes_small``
    * - ``isolation``
      - A few clusters per event, spaced so that their windows never meet,
@@ -485,7 +490,7 @@ the node's crossings.
        each ring with every tower, none, one or the towers at the edge below
        PU_THRESHOLD, which is 0, 1, 1023 or random for the event, one ring
        in two events with towers of 900 to 1010, and raw 511 on masked
-       towers only. The scenario requires ``calib_corners``.
+       towers only. Its tests require ``calib_corners``.
      - ``calib_corners``, ``calib_corners_small``
    * - ``frame_extremes``
      - Isolation tables at 0xFFFE, then in turn: a 9 x 9 block of towers of
@@ -494,7 +499,7 @@ the node's crossings.
        with fine-grain bits, that fills every list (in every other such
        event with saturated seeds), every header flag at once, every lane
        losing valid, every lane failing its trailer, and the reference BX
-       ID 0xFFF on every lane. The scenario requires ``frame_extremes``.
+       ID 0xFFF on every lane. Its tests require ``frame_extremes``.
      - ``frame_extremes``, ``frame_extremes_small``
    * - ``seed_ties``
      - Two pairs of seed towers per event, tied in EM, in ET or in both,
@@ -524,19 +529,21 @@ scenarios of other tests.
        and 14 disabled, gains and tower masks from table files, and
        ``--apb-noise``
    * - ``lane_enable_live_small``
-     - ``lane_enable_live`` with L1As on every crossing and repeats. About
-       7,400 L1As over 2,500 events make the 12-bit L1A count of record
-       word 0 wrap at 16 x 24 and rewrite every ring slot about 20 times.
-       Of the other tests only ``bit_race`` (64 x 72) goes past 4,096 L1As.
+     - ``lane_enable_live`` with L1As on every crossing and repeats. The
+       7,250 L1As over 2,500 events (``dv/run_tests.sh``) make the 12-bit
+       L1A count of record word 0 wrap at 16 x 24 and rewrite every ring
+       slot about 20 times. Other tests go past 4,096 L1As as well, among
+       them ``derandomizer_freed_small`` (7,040) and ``reset_words_small``
+       (7,531).
    * - ``reset_sweep_readout_small``
      - the ``reset_sweep`` resets with L1As on every crossing at a trigger
        latency of 10 crossings and a DAQ sink stalled in 400-cycle bursts,
        so resets cut L1A matches, record copies and records on the port
    * - ``derandomizer_freed_small``
      - ``readout`` with BUSY_THRESHOLD at 0, an upstream that goes on for 30
-       crossings after ``o_busy`` rises and a DAQ sink stalled every other
-       cycle, so the derandomizer is full and overflows often and matches
-       take the entry of a record that ends in their cycle
+       crossings after ``o_busy`` rises and a DAQ sink stalled in half the
+       cycles at random, so the derandomizer is full and overflows often
+       and matches take the entry of a record that ends in their cycle
    * - ``extremes_small``
      - saturated events at pile-up 300 with the seeds and MET_THRESHOLD at
        0, PU_THRESHOLD and HT_THRESHOLD at the largest field values, gains
@@ -978,7 +985,7 @@ The test inputs in ``dv/tests/cases/`` use the same format.
    * - ``gain.hex``, ``tower_mask.hex``, ``eg_iso_lut.hex``,
        ``tau_iso_lut.hex``
      - ``tables_files``, ``tables_files_small``, and the gains and tower
-       masks of ``gatesim_stimulus_small``
+       masks of ``gatesim_stimulus_small`` and ``chaos_readout_small``
    * - ``gain_mixed.hex``, ``eg_iso_lut_mixed.hex``,
        ``tau_iso_lut_mixed.hex`` with ``tower_mask.hex``
      - ``tables_mixed``
@@ -987,7 +994,8 @@ The test inputs in ``dv/tests/cases/`` use the same format.
      - ``tables_mixed_small``
    * - ``eg_iso_lut_entries.hex``, ``tau_iso_lut_entries.hex``
      - ``isolation_entries``, ``isolation_entries_small``,
-       ``isolation_edges_small``, ``seed_ties_small``
+       ``isolation_edges``, ``isolation_edges_small``, ``seed_ties``,
+       ``seed_ties_small``
 
 The mixed tables (``*_mixed*.hex``) are generated by
 ``python3 dv/tests/cases/make_tables.py`` for the random scenario at pile-up
@@ -1049,6 +1057,25 @@ The harness does not check these rules of the interface specification:
   crossing, so a derandomizer overflow fails the run only when the busy
   reaction in crossings is at most BUSY_THRESHOLD. The ``busy_reaction``
   scenarios check the rule at the cycle for BUSY_THRESHOLD 0 to 3.
+
+Plan against the harness
+------------------------
+
+At revision 2df8b20 the sections from "Checks" to "Rules not checked" were
+read against ``dv/tests/tests.txt``, ``dv/tests/known_issues.txt`` (empty
+at that revision), ``dv/tb/zvj_scenarios.cpp`` and ``dv/tb/zvj_sim.cpp``.
+Every test the plan names exists with the arguments described, each of the
+154 lines of ``tests.txt`` is named in the plan, and the scenario
+descriptions follow the stimulus the code drives. The outcome names of
+``--require`` were read in ``zvj_bench.cpp`` and ``zvj_corners.cpp``, but
+the rules behind each outcome and check there and in ``zvj_check.cpp``,
+``zvj_regs.cpp`` and ``zvj_link.cpp`` were not read. The L1A counts of
+``lane_enable_live_small``, ``derandomizer_freed_small`` and
+``reset_words_small`` come from ``dv/run_tests.sh`` on the 16 x 24 build at
+that revision, whose runs failed only on reads of word 0x03C (VERSION),
+which the harness register model still takes for an unmapped word. The other
+figures of test runs were not measured again, and the sections from "Unit
+testbenches" on were not read.
 
 Unit testbenches
 ----------------
