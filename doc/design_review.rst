@@ -3,9 +3,17 @@ Design review
 
 The findings below come from working concrete cases through the plan before
 design work. A second reading of the plan added cases on the readout,
-isolation saturation, the reference BX ID and the reduced grid. Each row gives the failing case, its severity, what we changed, and the
-test or run that covers it. Tests are named as in ``dv/tests/tests.txt``
-and the unit testbenches in ``dv/unit/``.
+isolation saturation, the reference BX ID and the reduced grid, and the
+last rows come from the layout of the isolation tables and the table move
+that followed. Each row gives the failing case, its severity, what we
+changed, and the test or run that covers it. Tests are named as in
+``dv/tests/tests.txt`` and the unit testbenches in ``dv/unit/``.
+
+We read the scenarios and checks of the tests and testbench cases named in
+every row at revision 2df8b20, and ran every 16 x 24 test at 48d8353, where
+all pass, because at 2df8b20 each of them fails on its read of the new
+VERSION register alone. The 64 x 72 tests, synthesis and layout runs in the
+rows were not run again for this table.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +35,9 @@ and the unit testbenches in ``dv/unit/``.
      - serious
      - Trailer and CRC checks, the trailer mask and LINK_ERROR apply only to
        lanes live at the header. Lost valid sets LINK_ERROR.
-     - ``dead_lane``, ``slipped_lane``, ``lost_valid`` (flags and both
-       counters per event)
+     - ``dead_lane``, ``slipped_lane``, ``lost_valid`` and their ``_small``
+       runs (flags and lane masks of every frame against the model, both
+       error counters of every lane read at the end of the run)
    * - A ring of equal towers has no seed under an offset tie order, and
        phi 71/0 is read differently by RTL and model.
      - serious
@@ -40,48 +49,56 @@ and the unit testbenches in ``dv/unit/``.
      - serious
      - 15 lanes of five phi, the last holding phi 70 and 71.
      - jet testbench cases with seeds at phi 1, 6, ..., 66, 71 and at phi 4
-       and 71
+       and 71, ``seam`` (the same two columns at 64 x 72), ``seam_small``
+       (the same patterns on 24 lanes)
    * - Lists and CORDIC results were overwritten by the next event before the
        frame was sent.
      - serious
      - Every result is copied to a hold register at a stated cycle, checked
        by assertions.
-     - ``gaps`` (back-to-back frames), sort testbench hold check, random runs
-       at 16 x 24
+     - ``gaps`` and ``gaps_small`` (back-to-back frames of random content),
+       sort testbench hold check, ``random_small_s4``, ``random_small_s5``
    * - Two consumers popped the event-info queue, so a frame could carry the
        next event's BX ID.
      - serious
      - Only frame_tx pops. Readout takes the BX ID and masks from the frame.
      - every ``--compare`` run (BX ID and event number of every frame),
-       ``l1a_readout`` (BX ID and content of every record)
+       ``l1a_interleaved`` and ``l1a_interleaved_small`` (L1As for nearly
+       every event, 981 of 1,000 at 16 x 24, most frames back to back, BX ID
+       and content of every record against the model)
    * - MET of a single saturated tower was reported as the maximum code,
        missing the accuracy target.
      - serious
      - Energy sums stay numeric from clamped values, and the SAT flag marks
        the event.
-     - MET accuracy check in the harness over every compared event,
-       ``saturated``, ``full_occupancy``
+     - MET accuracy check in the harness over every event of every run,
+       ``saturated``, ``full_occupancy`` and their ``_small`` runs
    * - One compare-exchange level fits a stage, so six cycles cannot sort a
        top-8 of 36.
      - serious
      - Sorting gets 19 cycles, lists held by T+37, last beat at T+42.
-     - ``latency`` (constant figure), sort testbench, whole-chip synthesis
-       (zvj_sort at +1,325 ps), layouts ``sort_jet_net``, ``sort_jet_rank``
-       and ``sort_clu_net``
+     - ``latency`` and ``latency_small`` (42 cycles for every event), sort
+       testbench, ``make synth`` (zvj_sort at +1,325 ps in the whole chip),
+       layouts ``sort_jet_net``, ``sort_jet_rank``, ``sort_clu_net`` and
+       ``sort_clu``. ``sort_jet`` has not been laid out.
    * - The CORDIC latency appeared as 16 and as 18 cycles.
      - minor
      - At most 13 iterations and 16 cycles.
-     - CORDIC testbench (16-cycle latency, accuracy), every ``--compare`` run
+     - CORDIC testbench (16-cycle latency, accuracy), ``met_accuracy``,
+       ``met_accuracy_small``, every ``--compare`` run
    * - Derandomizer depth depended on an unstated frame length.
      - minor
      - The frame is exactly five beats.
      - readout testbench (back-to-back accepts with a stalled DAQ until
-       busy), ``l1a_readout``, ``l1a_latency_500``
+       busy), ``readout_obedient``, ``readout_obedient_small`` and
+       ``l1a_latency_500`` (an L1A on every crossing of the node until o_busy
+       stops the upstream, DAQ stalled, every record against the model)
    * - A very late L1A could copy a ring slot while it is rewritten.
      - minor
      - A match on one of the eight oldest slots is refused and counted.
      - readout testbench (L1As on the eight oldest slots, counter and
-       record checks)
+       record checks), ``readout_too_old``, ``readout_too_old_small``,
+       ``ring_edges``, ``ring_edges_small``
    * - After a pause in the frames an L1A matches a ring slot of an earlier
        orbit, or two slots match.
      - serious
@@ -122,7 +139,8 @@ and the unit testbenches in ``dv/unit/``.
      - Room is judged in the cycle the match completes, counting a record
        finished in that cycle as free. Assertions tie every match to exactly
        one record.
-     - ``readout_late``, readout testbench full-derandomizer cases
+     - ``readout_late``, ``derandomizer_freed_small``, readout testbench
+       full-derandomizer cases
    * - The layout of zvj_eg_tau_iso ran out of memory twice in detailed
        routing. Its 6,700 port bits were mostly the two isolation tables,
        which zvj_regs held as flops and drove across the top level with the
@@ -138,6 +156,24 @@ and the unit testbenches in ``dv/unit/``.
        ``tables_mixed``, ``luts``, ``user_iso_lut``, ``tables_live``, table
        port assertions, ``isolation_entries``, layout runs ``regs``,
        ``calib``, ``eg_tau_iso`` and ``iso_table``
+   * - A table write could reach its table one column later than the first
+       user the specification allowed.
+     - minor
+     - A write leaves regs through one register stage and is applied at the
+       end of cycle w+1 for a transfer completing in cycle w. The interface
+       specification states the first column (w-2) and the first cluster
+       (w-14) that see a write.
+     - ``tables_live``, ``tables_live_small`` (writes completing one cycle
+       before, in and one cycle after the first user, each changing the
+       frame, compared with the model column by column), table port
+       assertions
+   * - The registers paragraph still placed the tables in zvj_regs after
+       they had moved to their readers.
+     - minor
+     - Paragraph corrected. The design notes (section "Tables") and the
+       interface specification (section "Registers") place each table in
+       the unit that reads it.
+     - none, a document change
    * - With ENABLE clear and the last trailer at T, FRAME_OPEN reads 0 by
        T+5 and a table write can complete by T+9, while zvj_eg_tau still
        judges the last centres of that event around T+18, so a write made
