@@ -12,8 +12,9 @@ changed, and the test or run that covers it. Tests are named as in
 We read the scenarios and checks of the tests and testbench cases named in
 every row at revision 2df8b20, and ran every 16 x 24 test at 48d8353, where
 all pass, because at 2df8b20 each of them fails on its read of the new
-VERSION register alone. The 64 x 72 tests, synthesis and layout runs in the
-rows were not run again for this table.
+VERSION register alone. The 16 x 24 jet and readout testbenches pass at
+2df8b20. The 64 x 72 tests, the sort and CORDIC testbenches, synthesis and
+layout runs in the rows were not run again for this table.
 
 .. list-table::
    :header-rows: 1
