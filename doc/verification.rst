@@ -265,7 +265,10 @@ the node's crossings.
        random byte strobes read back, STICKY W1C and CTRL byte strobes
        around link errors, then four events. Every table word is then
        written away from its reset value and read back, and read again after
-       a reset in the middle of a frame. ``--events`` has no effect.
+       a reset in the middle of a frame. VERSION is written with each of the
+       16 strobe patterns and read back, and it is read with its access phase
+       in the first cycle after that reset and again after a write.
+       ``--events`` has no effect.
      - ``registers``, ``registers_small``
    * - ``register_map``
      - Two passes over the whole address space. Every word is written in
@@ -275,7 +278,8 @@ the node's crossings.
        Working values are then written and ``--events`` events follow,
        while every word is read once more in random order, half of them
        after a write that must change nothing (no strobes to a writable
-       word, any strobes to a read-only or unmapped one).
+       word, any strobes to a read-only or unmapped one). The word at 0x03C
+       is judged as VERSION, a read-only register.
      - ``register_map_small``, ``register_map``
    * - ``apb_strobes``
      - Every word of the address space is written with each of the 16 byte

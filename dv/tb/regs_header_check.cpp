@@ -192,6 +192,24 @@ std::set<std::string> missing;
 #ifndef ZVJ_LANE_ENABLE_RESET
 #define ZVJ_LANE_ENABLE_RESET(n) HEADER_MISSING(ZVJ_LANE_ENABLE_RESET)
 #endif
+#ifndef ZVJ_VERSION
+#define ZVJ_VERSION HEADER_MISSING(ZVJ_VERSION)
+#endif
+#ifndef ZVJ_VERSION_RESET
+#define ZVJ_VERSION_RESET HEADER_MISSING(ZVJ_VERSION_RESET)
+#endif
+#ifndef ZVJ_VERSION_MINOR_SHIFT
+#define ZVJ_VERSION_MINOR_SHIFT HEADER_MISSING(ZVJ_VERSION_MINOR_SHIFT)
+#endif
+#ifndef ZVJ_VERSION_MINOR_MASK
+#define ZVJ_VERSION_MINOR_MASK HEADER_MISSING(ZVJ_VERSION_MINOR_MASK)
+#endif
+#ifndef ZVJ_VERSION_MAJOR_SHIFT
+#define ZVJ_VERSION_MAJOR_SHIFT HEADER_MISSING(ZVJ_VERSION_MAJOR_SHIFT)
+#endif
+#ifndef ZVJ_VERSION_MAJOR_MASK
+#define ZVJ_VERSION_MAJOR_MASK HEADER_MISSING(ZVJ_VERSION_MAJOR_MASK)
+#endif
 #ifndef ZVJ_L1A_RECEIVED
 #define ZVJ_L1A_RECEIVED HEADER_MISSING(ZVJ_L1A_RECEIVED)
 #endif
@@ -459,6 +477,7 @@ std::vector<Single> header_singles() {
       {"HT_THRESHOLD", ZVJ_HT_THRESHOLD},
       {"BUSY_THRESHOLD", ZVJ_BUSY_THRESHOLD},
       {"EVENT_COUNT", ZVJ_EVENT_COUNT},
+      {"VERSION", ZVJ_VERSION},
       {"L1A_RECEIVED", ZVJ_L1A_RECEIVED},
       {"L1A_MATCHED", ZVJ_L1A_MATCHED},
       {"L1A_UNMATCHED", ZVJ_L1A_UNMATCHED},
@@ -665,6 +684,32 @@ void check_lane_enable() {
   }
 }
 
+// The model holds VERSION as one word, so its fields and release are
+// compared with the constants of the register map.
+void check_version() {
+  const uint32_t address = spec_address("VERSION");
+  const Field minor_field{"MINOR", ZVJ_VERSION_MINOR_SHIFT, ZVJ_VERSION_MINOR_MASK};
+  const Field major_field{"MAJOR", ZVJ_VERSION_MAJOR_SHIFT, ZVJ_VERSION_MAJOR_MASK};
+  check_field("VERSION", minor_field);
+  check_field("VERSION", major_field);
+  expect("VERSION.MINOR", "mask", minor_field.mask, zvj_tb::reg::kVersionMinorMask);
+  expect("VERSION.MAJOR", "mask", major_field.mask, zvj_tb::reg::kVersionMajorMask);
+
+  expect("VERSION", "reset", ZVJ_VERSION_RESET, reset_value(address));
+  expect("VERSION", "reset bits outside MINOR and MAJOR",
+         ZVJ_VERSION_RESET & ~(minor_field.mask | major_field.mask), 0);
+  if (minor_field.shift < 32 && major_field.shift < 32) {
+    expect("VERSION.MINOR", "release", (ZVJ_VERSION_RESET & minor_field.mask) >> minor_field.shift,
+           zvj_tb::reg::kVersionMinor);
+    expect("VERSION.MAJOR", "release", (ZVJ_VERSION_RESET & major_field.mask) >> major_field.shift,
+           zvj_tb::reg::kVersionMajor);
+  }
+
+  // Read only, so a write of ones is refused and leaves the value
+  expect_true("VERSION", "writable in the register map", read_only(RegModel(), address));
+  expect("VERSION", "value after writing ones", ZVJ_VERSION_RESET, writable_bits(address));
+}
+
 void check_readout_counters() {
   const std::vector<Single> list = {
       {"L1A_RECEIVED", ZVJ_L1A_RECEIVED},   {"L1A_MATCHED", ZVJ_L1A_MATCHED},   {"L1A_UNMATCHED", ZVJ_L1A_UNMATCHED},
@@ -821,6 +866,7 @@ int main() {
   check_sticky();
   check_thresholds();
   check_lane_enable();
+  check_version();
   check_readout_counters();
   check_gain();
   check_tower_mask();

@@ -190,10 +190,10 @@ void Bench::audit() {
   const std::vector<uint32_t> singles = {reg::kId,          reg::kCtrl,         reg::kStatus,      reg::kSticky,
                                          reg::kJetSeed,     reg::kEgSeed,       reg::kTauSeed,     reg::kPuThreshold,
                                          reg::kMetThreshold, reg::kHtThreshold, reg::kBusyThreshold, reg::kEventCount,
-                                         reg::kLaneEnable,  reg::kLaneEnable + 4, reg::kLaneEnable + 8};
+                                         reg::kLaneEnable,  reg::kLaneEnable + 4, reg::kLaneEnable + 8, reg::kVersion};
   for (uint32_t address : singles) apb_read(now, address);
   for (uint32_t address = reg::kL1aReceived; address <= reg::kL1aLast; address += 4) apb_read(now, address);
-  apb_read(now, reg::kL1aReceived - 4);
+  apb_read(now, reg::kL1aLast + 4);
   for (int lane = 0; lane < kNPhi; ++lane) {
     apb_read(now, reg::kHdrErrCount + 4 * lane);
     apb_read(now, reg::kTrlErrCount + 4 * lane);

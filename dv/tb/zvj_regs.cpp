@@ -436,6 +436,8 @@ std::optional<uint32_t> RegModel::read_value(uint32_t address, bool& mapped, boo
   switch (address) {
     case reg::kId:
       return reg::kIdValue;
+    case reg::kVersion:
+      return reg::kVersionValue;
     case reg::kStatus:
       return timed_ ? status(now_) : untimed_busy_ ? 2 : 0;
     default:
@@ -668,6 +670,7 @@ bool register_address(const std::string& name, uint32_t& address, int& table_wor
       {"LANE_ENABLE0", reg::kLaneEnable},
       {"LANE_ENABLE1", reg::kLaneEnable + 4},
       {"LANE_ENABLE2", reg::kLaneEnable + 8},
+      {"VERSION", reg::kVersion},
       {"L1A_RECEIVED", 0x040},
       {"L1A_MATCHED", 0x044},
       {"L1A_UNMATCHED", 0x048},
@@ -725,6 +728,7 @@ std::string register_name(uint32_t address) {
       {0x030, "LANE_ENABLE0"},
       {0x034, "LANE_ENABLE1"},
       {0x038, "LANE_ENABLE2"},
+      {0x03C, "VERSION"},
       {0x040, "L1A_RECEIVED"},
       {0x044, "L1A_MATCHED"},
       {0x048, "L1A_UNMATCHED"},

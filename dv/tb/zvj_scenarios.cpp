@@ -3251,14 +3251,13 @@ class Scenario {
     const uint64_t now = bench_.cycle();
 
     // Reset values of every named register and a few table words
-    for (uint32_t address = 0; address <= reg::kL1aLast; address += 4)
-      if (address != 0x03C) bench_.apb_read(now, address);
+    for (uint32_t address = 0; address <= reg::kL1aLast; address += 4) bench_.apb_read(now, address);
     for (uint32_t address : {reg::kGain, reg::kGain + 4 * (kNEta - 1), reg::kTowerMask, reg::kEgIsoLut + 0x1FC,
                              reg::kTauIsoLut, reg::kHdrErrCount + 4 * (kNPhi - 1)})
       bench_.apb_read(now, address);
 
     // Unmapped addresses and read-only registers
-    std::vector<uint32_t> unmapped = {0x03C, 0x060, 0x0FC, 0x3FC, 0x7FC, 0x9FC, 0xBFC};
+    std::vector<uint32_t> unmapped = {0x060, 0x0FC, 0x3FC, 0x7FC, 0x9FC, 0xBFC};
     unmapped.push_back(reg::kGain + 4 * kNEta);
     unmapped.push_back(reg::kTowerMask + 8 * kNPhi);
     unmapped.push_back(reg::kHdrErrCount + 4 * kNPhi);
@@ -3267,10 +3266,14 @@ class Scenario {
       bench_.apb_write(now, address, 0xFFFFFFFF);
       bench_.apb_read(now, address);
     }
-    for (uint32_t address : {reg::kId, reg::kStatus, reg::kEventCount, reg::kL1aReceived, reg::kHdrErrCount,
-                             reg::kTrlErrCount + 4}) {
+    for (uint32_t address : {reg::kId, reg::kVersion, reg::kStatus, reg::kEventCount, reg::kL1aReceived,
+                             reg::kHdrErrCount, reg::kTrlErrCount + 4}) {
       bench_.apb_write(now, address, 0x12345678);
       bench_.apb_read(now, address);
+    }
+    for (uint32_t strb = 0; strb < 16; ++strb) {
+      bench_.apb_write(now, reg::kVersion, ~reg::kVersionValue, strb);
+      bench_.apb_read(now, reg::kVersion);
     }
 
     // Read back of writable registers with random strobes
@@ -3368,6 +3371,12 @@ class Scenario {
     const uint64_t reset = start + kSlots / 2;
     constexpr uint64_t kResetCycles = 4;
     bench_.reset_at(reset, kResetCycles);
+
+    // VERSION set up in the last reset cycle, so its access phase is the
+    // first cycle after the reset, then written and read again
+    bench_.apb_read(reset + kResetCycles - 1, reg::kVersion);
+    bench_.apb_write(reset + kResetCycles, reg::kVersion, static_cast<uint32_t>(rng_()));
+    bench_.apb_read(reset + kResetCycles, reg::kVersion);
     for (uint32_t address : words) bench_.apb_read(reset + kResetCycles, address);
     cursor_ = reset + kResetCycles;
     for (int event = 0; event < 2; ++event) send(plan(random_event()), random_gap());

@@ -149,6 +149,7 @@ constexpr uint32_t kHtThreshold = 0x024;
 constexpr uint32_t kBusyThreshold = 0x028;
 constexpr uint32_t kEventCount = 0x02C;
 constexpr uint32_t kLaneEnable = 0x030;
+constexpr uint32_t kVersion = 0x03C;
 constexpr uint32_t kL1aReceived = 0x040;
 constexpr uint32_t kL1aUnmatched = 0x048;
 constexpr uint32_t kL1aLast = 0x05C;  // BUSY_CYCLES
@@ -159,6 +160,11 @@ constexpr uint32_t kTrlErrCount = 0xA00;
 constexpr uint32_t kEgIsoLut = 0xC00;
 constexpr uint32_t kTauIsoLut = 0xE00;
 constexpr uint32_t kIdValue = 0x5A564A01;
+constexpr uint32_t kVersionValue = 0x00000100;
+constexpr uint32_t kVersionMinorMask = 0x000000FF;
+constexpr uint32_t kVersionMajorMask = 0x0000FF00;
+constexpr uint32_t kVersionMajor = 1;  // release 1.0
+constexpr uint32_t kVersionMinor = 0;
 }  // namespace reg
 
 bool register_address(const std::string& name, uint32_t& address, int& table_words);
