@@ -14,7 +14,10 @@ every row at revision 2df8b20, and ran every 16 x 24 test at 48d8353, where
 all pass, because at 2df8b20 each of them fails on its read of the new
 VERSION register alone. The 16 x 24 jet and readout testbenches pass at
 2df8b20. The 64 x 72 tests, the sort and CORDIC testbenches, synthesis and
-layout runs in the rows were not run again for this table.
+layout runs in the rows were not run again for this table. The lane
+counter reads of row 2 and the ``back_to_back_l1a`` tests of row 6 came
+later. Their tests were run at both grids on the revision that added them,
+where each fails only on its read of VERSION.
 
 .. list-table::
    :header-rows: 1
@@ -38,7 +41,9 @@ layout runs in the rows were not run again for this table.
        lanes live at the header. Lost valid sets LINK_ERROR.
      - ``dead_lane``, ``slipped_lane``, ``lost_valid`` and their ``_small``
        runs (flags and lane masks of every frame against the model, both
-       error counters of every lane read at the end of the run)
+       error counters of the faulty lane and of a healthy lane read after
+       every event and judged by the register model and by the scenario's
+       fault plan, every counter read at the end of the run)
    * - A ring of equal towers has no seed under an offset tie order, and
        phi 71/0 is read differently by RTL and model.
      - serious
@@ -66,7 +71,11 @@ layout runs in the rows were not run again for this table.
      - every ``--compare`` run (BX ID and event number of every frame),
        ``l1a_interleaved`` and ``l1a_interleaved_small`` (L1As for nearly
        every event, 981 of 1,000 at 16 x 24, most frames back to back, BX ID
-       and content of every record against the model)
+       and content of every record against the model), ``back_to_back_l1a``
+       and ``back_to_back_l1a_small`` (an L1A for every frame, frames on
+       every crossing of the node with none skipped, no DAQ stall, and
+       ``every_event``, which fails unless every frame gives exactly one
+       record with no L1A refused)
    * - MET of a single saturated tower was reported as the maximum code,
        missing the accuracy target.
      - serious

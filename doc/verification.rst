@@ -137,16 +137,22 @@ scenarios from ``readout`` down to ``bit_race``, except ``expiry_live`` and
        the lane after it loses valid in its trailer slot.
      - ``crc_error``, ``crc_error_small``
    * - ``dead_lane``
-     - One lane is silent in every event.
+     - One lane is silent in every event. After each event both error
+       counters of that lane and of a healthy lane are read, from the cycle
+       that first sees the event's trailer errors. Each read is judged by
+       the register model and by the counts that the scenario's own fault
+       plan gives under the lane checks of the interface specification.
      - ``dead_lane``, ``dead_lane_small``
    * - ``slipped_lane``
      - One lane is one cycle late in every event, with frames mostly back to
-       back.
+       back. The counters are read as in ``dead_lane``.
      - ``slipped_lane``, ``slipped_lane_small``
    * - ``lost_valid``
      - In every other event one lane loses valid from a random tower slot
        on, one for a single slot, and one from slot 1 or from the last
-       tower slot.
+       tower slot. The counters are read as in ``dead_lane``, for the three
+       faulty lanes in turn, and after an event without faults for the lane
+       read last.
      - ``lost_valid``, ``lost_valid_small``
    * - ``bx_mismatch``
      - In every other event one to five lanes carry a flipped BX ID, and
@@ -299,6 +305,13 @@ scenarios from ``readout`` down to ``bit_race``, except ``expiry_live`` and
        ``readout_beyond_ring_small``, ``l1a_latency_500``,
        ``gatesim_stimulus_small``, ``derandomizer_freed_small``,
        ``daq_toggle_small``, ``daq_held_ends_small``, ``overflow_rematch_small``
+   * - ``back_to_back``
+     - Random events on every crossing of the node, none skipped. Frames are
+       back to back at 64 x 72 (66 cycles) and 22 cycles apart at 16 x 24,
+       the densest spacing at which the upstream can ask for every frame.
+       Its tests send an L1A for every frame, 100 crossings late, to a DAQ
+       sink that never stalls, and require ``every_event``.
+     - ``back_to_back_l1a``, ``back_to_back_l1a_small``
    * - ``expiry``
      - Frames, then a pause longer than the ring age of 8,448 cycles. L1As
        for the last 20 frames fall 12 or 40 cycles before or after the age
@@ -616,6 +629,10 @@ given more than once, and an unknown name fails the run.
    * - ``reset_matches``
      - a reset starts 1 to 15 cycles after an L1A that found a slot, at
        every one of these offsets
+   * - ``every_event``
+     - every frame that left ``o_gt`` gave exactly one record, so the
+       matched L1As and the records sent equal the frames, and no L1A was
+       refused or withheld for ``o_busy``
    * - ``held_ends``
      - at least 20 records have word 0 held by TREADY low, and 20 their last
        word

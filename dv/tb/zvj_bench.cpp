@@ -64,7 +64,7 @@ const std::set<std::string> kReportedApart = {
     "bit_races",     "table_boundaries", "reset_offsets",   "link_corners",      "calib_corners",
     "frame_extremes", "seed_ties",       "isolation_edges", "ring_edges",        "busy_thresholds",
     "reset_words",   "held_ends",        "expiry_live",     "apb_resets",        "busy_reaction",
-    "reset_matches"};
+    "reset_matches", "every_event"};
 
 }  // namespace
 
@@ -109,6 +109,11 @@ void Bench::apb_read(uint64_t cycle, uint32_t address, bool check) {
   op.address = address;
   op.check = check;
   apb_queue_.push_back(op);
+}
+
+void Bench::read_planned(uint64_t cycle, uint32_t address) {
+  apb_read(cycle, address);
+  apb_queue_.back().planned = true;
 }
 
 // Hexadecimal words separated by white space, '#' to the end of a line is a
@@ -414,6 +419,16 @@ void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
     std::snprintf(text, sizeof text, ": expected 0x%08x, seen 0x%08x", *expect.rdata, rdata);
     fail_register(where + text);
   }
+  if (!apb_op_.write && apb_op_.planned && !slverr) {
+    const uint64_t planned = std::min<uint64_t>(planned_counts_[apb_op_.address].seen(apb_sample_), 0xFFFF);
+    ++planned_reads_;
+    if (rdata != planned) {
+      ++planned_misses_;
+      std::snprintf(text, sizeof text, ": fault plan gives %llu, seen %u (sample cycle %llu)",
+                    static_cast<unsigned long long>(planned), rdata, static_cast<unsigned long long>(apb_sample_));
+      fail_register(where + text);
+    }
+  }
   if (apb_held_ || apb_setup_reset_) ++apb_resets_[apb_op_.write][apb_held_ ? apb_setup_reset_ : 2];
   completed = apb_op_;
   apb_state_ = ApbState::kIdle;
@@ -488,6 +503,7 @@ void Bench::frame_done() {
   if (!entry.resolved) resolve(entry);
   for (RingFrame& older : ring_)
     if (older.bx == entry.event.in.bx) older.hidden_from = std::min(older.hidden_from, cycle_ + 1);
+  ++frames_left_;
   ring_.push_back({ring_written_++, entry.event.in.evnum, entry.event.in.bx, entry.event.in.bx_split,
                    frame_first_beat_, cycle_, UINT64_MAX, false, entry.out.frame, entry.event.crossing});
   if (entry.event.crossing) {
@@ -1781,6 +1797,21 @@ void Bench::report_crossings(uint64_t l1as) {
   }
 }
 
+// Every frame that left must have exactly one record, so every L1A is
+// matched and none is refused or withheld.
+void Bench::report_every_event() {
+  if (!requires_outcome("every_event")) return;
+  const uint64_t refused = outcomes_[kUnmatched] + outcomes_[kDuplicate] + outcomes_[kTooOld] + outcomes_[kOverflow];
+  std::printf("zvj_sim: readout: %llu frames left o_gt, %llu L1As matched, %llu refused, %llu withheld, %llu records "
+              "sent\n",
+              static_cast<unsigned long long>(frames_left_), static_cast<unsigned long long>(outcomes_[kMatched]),
+              static_cast<unsigned long long>(refused), static_cast<unsigned long long>(withheld_l1as_),
+              static_cast<unsigned long long>(records_done_));
+  if (frames_left_ == 0 || outcomes_[kMatched] != frames_left_ || records_done_ != frames_left_ || refused ||
+      withheld_l1as_)
+    fail_interface("not every frame gave exactly one record");
+}
+
 int Bench::finish() {
   if (!latency_.empty()) {
     if (latency_.size() == 1) {
@@ -1856,6 +1887,10 @@ int Bench::finish() {
   report_corners();
   report_limits();
   report_readout_edges();
+  report_every_event();
+  if (planned_reads_)
+    std::printf("zvj_sim: %llu lane error counter reads against the fault plan, %llu differ\n",
+                static_cast<unsigned long long>(planned_reads_), static_cast<unsigned long long>(planned_misses_));
   if (!table_write_cycles_.empty())
     fail_interface(std::to_string(table_write_cycles_.size()) + " expected table writes lie beyond the run");
   if (!write_cycles_.empty())

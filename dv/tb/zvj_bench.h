@@ -16,6 +16,7 @@ struct ApbOp {
   uint32_t data = 0;
   uint32_t strb = 0xF;
   bool check = true;  // compare read data with the register model
+  bool planned = false;  // compare read data with a scenario's fault plan as well
 };
 
 // An event's frame is known once the last table write that its clusters
@@ -50,6 +51,12 @@ class Bench {
   }
   void expect_table_write(uint64_t cycle) { table_write_cycles_.insert(cycle); }
   void expect_write(uint64_t cycle) { write_cycles_.insert(cycle); }  // any register, aimed by a scenario
+
+  // Lane error counts that a scenario derives from its own fault plan. A
+  // planned read is judged by these counts and by the register model. The
+  // plan follows no reset or CNT_CLEAR, so its scenarios use neither.
+  void plan_count(uint32_t address, uint64_t cause, int delay) { planned_counts_[address].add(cause, delay); }
+  void read_planned(uint64_t cycle, uint32_t address);
 
   // RUN
   void run_to(uint64_t cycle);
@@ -91,6 +98,7 @@ class Bench {
   void monitor_daq(bool rst_n, bool ready);
   void note_ring_edge(uint32_t bx, uint64_t now);
   void report_readout_edges();
+  void report_every_event();
   void frame_done();
   void resolve(Expected& entry);
   void judge_aims(const Expected& entry);
@@ -277,6 +285,12 @@ class Bench {
   uint64_t record_freed_ = UINT64_MAX;  // cycle the last record ended with the derandomizer full
   uint64_t freed_takes_ = 0;          // matches that took that entry in its cycle
   uint64_t rematches_ = 0;            // matches of a frame refused for overflow before
+  uint64_t frames_left_ = 0;          // frames whose last beat left o_gt
+
+  // FAULT PLAN COUNTS, by counter address
+  std::map<uint32_t, TimedCount> planned_counts_;
+  uint64_t planned_reads_ = 0;
+  uint64_t planned_misses_ = 0;
 
   // RESULTS
   std::vector<std::string> required_;

@@ -18,6 +18,7 @@ class Scenario {
       : bench_(bench),
         options_(options),
         rng_(options.seed * 0x9E3779B97F4A7C15ull + 1),
+        read_rng_(options.seed + 41),
         generator_(options.seed, config(options.pileup, options.full_occupancy)),
         quiet_(options.seed + 7, config(options.pileup / 8, false)),
         full_(options.seed + 13, config(options.pileup, true)),
@@ -286,12 +287,53 @@ class Scenario {
     }
   }
 
+  // LANE ERROR COUNTS PER EVENT
+
+  // Header and trailer errors of a frame by the lane checks of the
+  // interface specification, for the faults of dead_lane, slipped_lane and
+  // lost_valid, from slot 0 at start
+  void plan_lane_errors(const FramePlan& frame, uint64_t start) {
+    const int header_delay = count_delay(CountFamily::kHeaderErrors);
+    const int trailer_delay = count_delay(CountFamily::kTrailerErrors);
+    for (const auto& item : frame.faults) {
+      const uint32_t lane = static_cast<uint32_t>(item.first);
+      const LaneFault& fault = item.second;
+      if (fault.silent || fault.delay)
+        bench_.plan_count(reg::kHdrErrCount + 4 * lane, start, header_delay);
+      else if (fault.drop_from >= 1 && fault.drop_from <= kNEta)
+        bench_.plan_count(reg::kHdrErrCount + 4 * lane, start + static_cast<uint64_t>(fault.drop_from), kLostValidDelay);
+      else if (fault.drop_from == kTrailerSlot)
+        bench_.plan_count(reg::kTrlErrCount + 4 * lane, start + kTrailerSlot, trailer_delay);
+    }
+  }
+
+  // Both error counters of a faulty and a healthy lane, read from the cycle
+  // that first sees the trailer error of the frame at start. Four reads fit
+  // in the 18 cycles of a 16 x 24 frame, so the reads keep pace with
+  // back-to-back frames.
+  void read_lane_errors(uint64_t start, int faulty, int healthy) {
+    const uint64_t first = start + kTrailerSlot + static_cast<uint64_t>(count_delay(CountFamily::kTrailerErrors)) - 1;
+    for (int lane : {faulty, healthy}) {
+      bench_.read_planned(first, reg::kTrlErrCount + 4 * static_cast<uint32_t>(lane));
+      bench_.read_planned(first, reg::kHdrErrCount + 4 * static_cast<uint32_t>(lane));
+    }
+  }
+
+  // Drawn apart from rng_, so the stimulus stays as it was without the reads
+  int healthy_lane(const FramePlan& frame) {
+    int lane = static_cast<int>(uniform(read_rng_, kNPhi));
+    while (frame.faults.count(lane)) lane = (lane + 1) % kNPhi;
+    return lane;
+  }
+
   void dead_lane() {
     const int lane = random_lane();
     for (int event = 0; event < options_.events; ++event) {
       FramePlan frame = plan(random_event());
       frame.faults[lane].silent = true;
-      send(frame, random_gap());
+      const uint64_t start = send(frame, random_gap());
+      plan_lane_errors(frame, start);
+      read_lane_errors(start, lane, healthy_lane(frame));
     }
   }
 
@@ -300,22 +342,34 @@ class Scenario {
     for (int event = 0; event < options_.events; ++event) {
       FramePlan frame = plan(random_event());
       frame.faults[lane].delay = 1;
-      send(frame, event % 4 == 3 ? random_gap() : 0);
+      const uint64_t start = send(frame, event % 4 == 3 ? random_gap() : 0);
+      plan_lane_errors(frame, start);
+      read_lane_errors(start, lane, healthy_lane(frame));
     }
   }
 
+  // The faulty lane read takes the three faults in turn, and after a
+  // fault-free event the lane read last, whose counts must hold.
   void lost_valid() {
+    int faulty = static_cast<int>(uniform(read_rng_, kNPhi));
     for (int event = 0; event < options_.events; ++event) {
       FramePlan frame = plan(random_event());
       if (event % 2) {
-        LaneFault& rest = frame.faults[random_lane()];
+        int lanes[3];
+        lanes[0] = random_lane();
+        LaneFault& rest = frame.faults[lanes[0]];
         rest.drop_from = static_cast<int>(uniform(rng_, 1, kNEta));
-        LaneFault& glitch = frame.faults[random_lane()];
+        lanes[1] = random_lane();
+        LaneFault& glitch = frame.faults[lanes[1]];
         glitch.drop_from = static_cast<int>(uniform(rng_, 1, kNEta));
         glitch.drop_count = 1;
-        frame.faults[random_lane()].drop_from = event % 4 == 1 ? 1 : kNEta;
+        lanes[2] = random_lane();
+        frame.faults[lanes[2]].drop_from = event % 4 == 1 ? 1 : kNEta;
+        faulty = lanes[event / 2 % 3];
       }
-      send(frame, random_gap());
+      const uint64_t start = send(frame, random_gap());
+      plan_lane_errors(frame, start);
+      read_lane_errors(start, faulty, healthy_lane(frame));
     }
   }
 
@@ -1059,6 +1113,12 @@ class Scenario {
     crossing_events(first);
     readout_registers();
     crossing_events(options_.events - first);
+  }
+
+  // Random events on every crossing of the node, none skipped, so frames are
+  // back to back at 64 x 72 and four cycles apart at 16 x 24.
+  void back_to_back() {
+    for (int event = 0; event < options_.events; ++event) send_on_crossing(random_event(), cursor_);
   }
 
   // Frames on crossings across the end of an orbit, the wrap in the middle
@@ -3461,6 +3521,7 @@ class Scenario {
   Bench& bench_;
   const Options& options_;
   Rng rng_;
+  Rng read_rng_;  // lanes read by the lane scenarios
   zvj::Generator generator_;
   zvj::Generator quiet_;
   zvj::Generator full_;
@@ -3511,6 +3572,7 @@ bool run_scenario(Bench& bench, const Options& options) {
       {"registers", [&] { scenario.registers(); }},
       {"register_map", [&] { scenario.register_map(); }},
       {"readout", [&] { scenario.readout(); }},
+      {"back_to_back", [&] { scenario.back_to_back(); }},
       {"expiry", [&] { scenario.expiry(); }},
       {"expiry_edges", [&] { scenario.expiry_edges(); }},
       {"ring_edges", [&] { scenario.ring_edges(); }},

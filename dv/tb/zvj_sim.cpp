@@ -93,7 +93,9 @@ Checks and reports:
                            3 rounds each that fill the derandomizer, with one
                            overflow in the late scenario), reset_matches (a reset 1 to 15
                            cycles after an L1A that found a slot, every
-                           offset),
+                           offset), every_event (every frame that left o_gt
+                           gave exactly one record, no L1A refused or
+                           withheld),
                            link_corners, calib_corners, frame_extremes,
                            seed_ties, isolation_edges (every corner that
                            the scenario of that name aims at, listed in
