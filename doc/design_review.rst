@@ -10,14 +10,11 @@ changed, and the test or run that covers it. Tests are named as in
 ``dv/tests/tests.txt`` and the unit testbenches in ``dv/unit/``.
 
 We read the scenarios and checks of the tests and testbench cases named in
-every row at revision 2df8b20, and ran every 16 x 24 test at 48d8353, where
-all pass, because at 2df8b20 each of them fails on its read of the new
-VERSION register alone. The 16 x 24 jet and readout testbenches pass at
-2df8b20. The 64 x 72 tests, the sort and CORDIC testbenches, synthesis and
-layout runs in the rows were not run again for this table. The lane
-counter reads of row 2 and the ``back_to_back_l1a`` tests of row 6 came
-later. Their tests were run at both grids on the revision that added them,
-where each fails only on its read of VERSION.
+every row at revision 2df8b20. Every test and unit testbench named in the
+rows passes in ``make ci`` at revision 23fe515, which also runs the lane
+counter reads of row 2 and the ``back_to_back_l1a`` tests of row 6 at both
+grids. The synthesis figure of row 8 is from ``make synth`` at b5e45ea, whose
+RTL is that of 23fe515.
 
 .. list-table::
    :header-rows: 1
@@ -89,8 +86,8 @@ where each fails only on its read of VERSION.
      - Sorting gets 19 cycles, lists held by T+37, last beat at T+42.
      - ``latency`` and ``latency_small`` (42 cycles for every event), sort
        testbench, ``make synth`` (zvj_sort at +1,325 ps in the whole chip),
-       layouts ``sort_jet_net``, ``sort_jet_rank``, ``sort_clu_net`` and
-       ``sort_clu``. ``sort_jet`` has not been laid out.
+       layouts ``sort_jet``, ``sort_jet_net``, ``sort_jet_rank``,
+       ``sort_clu_net`` and ``sort_clu``, all passing at WC and BC.
    * - The CORDIC latency appeared as 16 and as 18 cycles.
      - minor
      - At most 13 iterations and 16 cycles.

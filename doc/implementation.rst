@@ -36,30 +36,31 @@ Flow
 Whole-chip synthesis
 --------------------
 
-``make synth`` ran on revision d3b7052 in 1 hour 49 minutes and 5.4 GB on
-two cores beside a layout. Its RTL is that of the current revision but for
-one assertion of zvj_lane_count, which synthesis does not read.
+``make synth`` ran on revision b5e45ea in 1 hour 20 minutes (synthesis)
+and 5.4 GB on two cores, beside two layouts. Its RTL is that of release 1.0.
 
 .. csv-table::
    :header: unit, cells, worst setup slack (ps), worst path
 
-   zvj_link_rx, "35,138", "+1,451", lane valid into the event-info queue
-   zvj_calib, "152,939", +960, reciprocal into the ring pile-up estimate
-   zvj_jet, "186,257", "+1,023", column mask fan-out into the window maxima
-   zvj_eg_tau, "253,421", "+1,136", column mask fan-out into the window edge ET
-   zvj_sort, "406,593", "+1,325", network side bits of the jet top-k into its column register
-   zvj_sums, "175,292", +607, MHT vector fold into its term
+   zvj_link_rx, "35,042", "+1,456", reference BX ID into the lost-valid flag
+   zvj_calib, "153,098", +983, reciprocal into the ring pile-up estimate
+   zvj_jet, "184,620", "+1,033", column mask fan-out into the window maxima
+   zvj_eg_tau, "252,923", "+1,068", window edge ET into the ring ET
+   zvj_sort, "412,077", "+1,325", network side bits of the jet top-k into its column register
+   zvj_sums, "176,887", +481, MHT vector fold into its term
    zvj_frame_tx, "1,123", "+1,677", event-info queue head into the frame
-   zvj_readout, "31,404", "+1,241", TREADY into o_busy
-   zvj_regs, "18,335", "+1,372", PWRITE into a trailer error counter
+   zvj_readout, "31,398", "+1,244", TREADY into o_busy
+   zvj_regs, "18,126", "+1,412", PENABLE into a header error counter
    zvj_top glue, "3,294", ,
-   whole chip, "1,263,796 and 4 macros", +607,
+   whole chip, "1,268,588 and 4 macros", +481,
 
-The worst path has 32 logic levels. The memories map to three
+The worst path has 38 logic levels. The memories map to three
 fakeram7_256x256 macros (object ring) and one fakeram7_64x256
 (derandomizer). The timing check for loops, unclocked and unconstrained
 endpoints (``sta_check_setup.rpt``) was empty, and the synthesis log maps no
-latch.
+latch. The run before it, on revision d3b7052 (without the VERSION
+register), gave 1,263,796 cells and +607 ps on the same path, so the two
+runs differ by 0.4 % in cells and 126 ps in the slack of the MHT fold.
 
 The ten kept instances with the most cells of their own level, children
 that synthesis flattened included, in the same run:
@@ -67,16 +68,16 @@ that synthesis flattened included, in the same run:
 .. csv-table::
    :header: instance, cells
 
-   u_jet.u_window, "131,177"
-   u_eg_tau.u_window, "114,128"
+   u_jet.u_window, "130,264"
+   u_eg_tau.u_window, "114,168"
    u_calib, "96,747"
-   u_sums.u_mht_vector, "70,982"
-   u_sums.u_met_vector, "57,520"
-   u_eg_tau.u_iso, "51,441"
-   u_sort/u_tau_topk/u_net, "50,868"
-   u_sort/u_eg_topk/u_net, "50,868"
-   u_eg_tau.u_strip, "50,720"
-   u_calib/u_table, "47,699"
+   u_sums.u_mht_vector, "71,358"
+   u_sums.u_met_vector, "58,308"
+   u_sort/u_tau_topk/u_net, "53,363"
+   u_sort/u_eg_topk/u_net, "53,363"
+   u_eg_tau.u_iso, "51,399"
+   u_eg_tau.u_strip, "50,224"
+   u_calib/u_table, "47,754"
 
 Units and cuts
 --------------
@@ -308,38 +309,39 @@ after routing, fillers excluded.
    ``sort_jet_rank``, "14,896", "1,634", 46 %, "14,951 of 14,951", 0, +426.5 / 0, +361.9 / 0, +905.8 / 0, +288.1 / 0, pass, d72ea7f
    ``sort_clu_net``, "23,859", "3,608", 47 %, "23,105 of 23,105", 0, "+1,003.5 / 0", +43.0 / 0, "+1,428.0 / 0", +16.0 / 0, pass, 69048af
    ``mht_vector``, "27,728", "3,580", 46 %, "26,866 of 26,866", 0, +286.9 / 0, +54.0 / 0, "+1,028.3 / 0", +21.5 / 0, pass, 269dfb1
-   ``regs``, "8,042", "1,139", 46 %, "7,678 of 7,678", 0, +674.6 / 0, +92.7 / 0, "+1,115.1 / 0", +39.3 / 0, pass, ef0f95c
+   ``regs``, "8,028", "1,139", 47 %, "7,667 of 7,667", 0, +677.4 / 0, +93.0 / 0, "+1,209.4 / 0", +40.8 / 0, pass, b5e45ea
    ``calib``, "44,148", "5,708", 46 %, "42,959 of 42,959", 0, +634.0 / 0, +45.7 / 0, "+1,284.3 / 0", +15.3 / 0, pass, 5c236cc
    ``eg_tau_iso``, "20,113", "2,702", 33 %, "21,351 of 21,351", 0, "+1,154.5 / 0", +38.7 / 0, "+1,240.7 / 0", +12.0 / 0, pass, 5c236cc
    ``iso_table``, "18,527", "2,356", 46 %, "17,654 of 17,654", 0, +454.8 / 0, +99.1 / 0, "+1,124.6 / 0", +41.9 / 0, pass, e9c394f
    ``sort_clu``, "25,618", "3,388", 46 %, "25,354 of 25,354", 0, +683.6 / 0, +74.9 / 0, "+1,264.6 / 0", +29.9 / 0, pass, d3b7052
    ``eg_tau_window``, "46,739", "8,468", 50 %, "45,947 of 45,947", 0, +577.1 / 0, +52.1 / 0, "+1,154.2 / 0", +21.2 / 0, pass, 3493671
    ``jet_window``, "49,923", "8,283", 49 %, "48,643 of 48,643", 0, +395.0 / 0, +52.9 / 0, "+1,087.9 / 0", +19.9 / 0, pass, d7152be
-   ``readout``, "36,815 and 4 macros", "15,220", 31 %, "33,729 of 33,729", 0, +912.6 / 0, +59.6 / 0, "+1,296.3 / 0", -6.7 / -13.0, FAIL, 6306c94
+   ``readout``, "37,445 and 4 macros", "15,274", 31 %, "34,359 of 34,359", 0, +907.6 / 0, +62.7 / 0, "+1,283.6 / 0", -4.3 / -5.1, FAIL, 48d8353
+   ``sort_jet``, "36,580", "4,794", 31 %, "35,778 of 35,778", 0, +648.1 / 0, +79.8 / 0, "+1,011.3 / 0", +31.6 / 0, pass, 48d8353
    ``jet_glue``, 664, 95, 24 %, "554 of 554", 0, "+1,421.4 / 0", +80.9 / 0, "+1,607.6 / 0", +36.0 / 0, pass, 1a1642a
    ``eg_tau_glue``, 792, 112, 24 %, "708 of 708", 0, "+1,468.5 / 0", +78.7 / 0, "+1,631.8 / 0", +34.0 / 0, pass, 1a1642a
    ``sums_glue``, 670, 65, 22 %, "691 of 691", 0, +916.9 / 0, +85.0 / 0, "+1,141.3 / 0", +36.9 / 0, pass, 1a1642a
 
 ``frame_tx`` ran without a hold margin, and ``cordic`` and ``jet_strip``
 with a hold uncertainty of 40 ps and a 20 ps margin. Both are stricter than
-the SDC now in use, and the RTL of those units has not changed since. The
-RTL of every run above but the glue runs, ``calib``, ``eg_tau_iso``,
-``iso_table``, ``sort_clu``, ``regs``, ``eg_tau_window`` and ``jet_window``
-is that of revision 3e820fb. ``calib`` and ``eg_tau_iso`` were laid out on
-revision 5c236cc, ``iso_table`` on e9c394f, ``sort_clu`` on d3b7052,
-``regs`` on ef0f95c, ``eg_tau_window`` on 3493671 and ``jet_window`` on
-d7152be, and their RTL has not changed since but for an assertion, which
-synthesis does not read.
-The glue runs were laid out on revision 1a1642a. Every run since the glue
-runs was made with ``syn/pnr.sh``, the script of ``make pnr RUN=name``, and
-its figures are those of ``make pnr-report RUN=name``. ``iso_table``,
-``sort_clu``, ``regs``, ``eg_tau_window`` and ``jet_window`` were made
-with the hold margin of 25 ps (section
-"Constraints") and the other runs above with 10 ps. Of those, only
-``jet_cand`` has been laid out again with 25 ps (section "Run log").
+the SDC now in use. For every run, ``git diff`` from its revision to
+release 1.0 shows no change in the files of its module hierarchy but an
+assertion of zvj_lane_count (``link_rx``) and, for the runs older than
+3e820fb, the table port type and its two constants that zvj_pkg gained,
+which those units do not use. The RTL of every run is therefore that of
+release 1.0. The glue runs were laid out on revision 1a1642a. Every run
+since the glue runs was made with ``syn/pnr.sh``, the script of
+``make pnr RUN=name``, and its figures are those of
+``make pnr-report RUN=name``. ``iso_table``, ``sort_clu``, ``regs``,
+``eg_tau_window``, ``jet_window``, ``readout`` and ``sort_jet`` were made
+with the hold margin of 25 ps (section "Constraints") and the other runs
+above with 10 ps. Of those, only ``jet_cand`` has been laid out again with
+25 ps (section "Run log").
 
-``readout`` misses hold at BC by 6.7 ps (section "Run log"). The run
-``sort_jet`` has not been made, so ``make pnr-report`` fails.
+``readout`` misses hold at BC by 4.3 ps in its second attempt (section
+"Run log"), so ``make pnr-report`` fails on it. The build folders are not
+kept in the repository, so on a fresh clone the report fails for every run
+until it is made again.
 
 Run log
 -------
@@ -358,8 +360,9 @@ Run times and peak memory of the passing runs:
 * ``sort_clu_net`` took 93 minutes and 8.3 GB, and ``mht_vector`` 48
   minutes and 8.7 GB on five cores.
 * ``regs`` took 43 minutes and 3.2 GB on two cores, on revision d50b7cf
-  and again on ef0f95c, and ``readout`` 2 hours 25 minutes and 15.0 GB on
-  four cores, most of it in detailed routing.
+  and again on ef0f95c, and 33 minutes and 3.1 GB on two cores on b5e45ea,
+  with the VERSION register. The first ``readout`` attempt took 2 hours 25
+  minutes and 15.0 GB on four cores, most of it in detailed routing.
 * ``sort_clu`` took 1 hour 50 minutes and 9.1 GB on four cores beside the
   whole-chip synthesis, an hour of it in detailed routing.
 * ``eg_tau_window`` took 1 hour 26 minutes and 15.2 GB on five cores. It
@@ -375,6 +378,11 @@ Run times and peak memory of the passing runs:
   e9c394f with the 25 ps hold margin. It has 311 port bits.
 * ``jet_glue``, ``eg_tau_glue`` and ``sums_glue`` took 7, 8 and 7 minutes
   and 1.2 GB each on two cores beside two layouts.
+* ``sort_jet`` took 2 hours 31 minutes and 14.1 GB on four cores beside
+  ``readout``, the whole-chip synthesis, a gate-level run and a CI run, with
+  a 16 GB swap file beside the 23 GB of memory. Detailed routing took about
+  1 hour 50 minutes and left 12,603 violations after its third pass and
+  none after its ninth.
 
 The first ``jet_glue`` attempt, on revision ac04c62, kept the wiring of
 zvj_jet as ports, 7,481 port bits with 3,610 feedthrough buffers, and took a
@@ -390,8 +398,19 @@ failing endpoints are write-data pins of the object ring macros
 (``fakeram7_256x256``), whose library hold time is 50 ps and whose clock pins
 sit at the end of a long clock tree branch. Hold was repaired at both corners
 with a 10 ps margin, and the BC clock skew to the macros ate it after
-routing. The macros have one Liberty model, which serves both corners. A
-second attempt has not been made.
+routing. The macros have one Liberty model, which serves both corners.
+
+The second ``readout`` attempt, with the 25 ps margin on revision 48d8353
+(the RTL of zvj_readout is unchanged since), took 1 hour 52 minutes and
+12.3 GB on four cores beside ``sort_jet``. It again routed every net with no
+DRC violation and met setup at both corners and hold at WC, and missed hold
+at BC by 4.3 ps (TNS -5.1 ps). The worst endpoint is the write data of ring
+tile 2 from ``beat_data_r[228]``, whose path is one flop with 16 ps of wire,
+against a macro clock pin 47 ps of wire past its last buffer and the macro's
+hold time of 50 ps. The repair after global routing stopped at +3.8 ps on
+the same pins with "unable to repair all hold checks within margin", after
+25 hold buffers, so a larger margin alone does not reach them. Two attempts
+have been made, and the miss is listed in the README's known issues.
 
 We read how this version of the OpenROAD flow scripts repairs hold
 (``cts.tcl``, ``global_route.tcl``, ``detail_route.tcl``,
@@ -454,7 +473,9 @@ at BC on the extracted routes. It took 39 minutes and 2.6 GB beside two layouts.
 figures are those of ``make pnr-report RUN=jet_cand``, and the row of
 section "Layout results" stays that of the 10 ps run.
 
-``readout`` has not been laid out with the new margin.
+With the new margin ``readout`` still misses hold at BC, by 4.3 ps, because
+the repair after global routing could not reach the margin at its ring
+macro pins (see the second attempt above).
 
 The earlier ``link_rx`` attempts missed hold at BC or stopped at the flow's
 limit of hold buffers, because inputs were timed against the ideal clock
@@ -487,11 +508,12 @@ Gate-level runs
 ---------------
 
 ``make gatesim`` uses the 16 x 24 netlist of zvj_top
-(``make gatesim-synth``). We made the whole target on revision d3b7052,
-whose RTL is that of the current revision but for an assertion of
-zvj_lane_count, which synthesis does not read. The netlist has 550,347 cells,
-4 of them RAM macros. Every step ran at nice 5 beside a layout and the
-whole-chip synthesis.
+(``make gatesim-synth``). We made the whole target on revision df779eb,
+whose RTL is that of release 1.0. The netlist has 548,634 cells, 4 of them
+RAM macros. Every step ran beside two layouts. The first ``make gatesim``
+was stopped in its Icarus compile to leave memory to the layouts, and a
+second one, with the netlist and the Verilator build up to date, ran the
+compare runs again and the Icarus steps.
 
 .. list-table::
    :header-rows: 1
@@ -502,24 +524,24 @@ whole-chip synthesis.
      - peak memory
    * - synthesis
      - ``make gatesim-synth``
-     - 52 min
-     - 2.36 GiB
+     - 32 min
+     - 2.31 GiB
    * - Verilator build of netlist and harness
      - ``make gatesim-compare``
-     - 21 min
-     - 2.07 GiB
+     - 17 min
+     - 1.80 GiB
    * - each compare run
      - ``make gatesim-compare``
-     - 14 to 31 s
+     - 2 to 5 s
      - 0.03 GiB
    * - Icarus compile
      - ``make gatesim-reset``
-     - 2.9 min
-     - 5.81 GiB
+     - 0.7 min
+     - 5.80 GiB
    * - each Icarus run
      - ``make gatesim-reset``
-     - 1.6 to 1.7 min
-     - 2.04 GiB
+     - 1.3 to 1.5 min
+     - 2.03 GiB
 
 ``make gatesim-compare`` runs the harness on the netlist with the
 platform's combinational cell models, the RAM macro models and the plain
@@ -527,7 +549,7 @@ flop of ``dv/gatesim/zvj_gate_flop.v``. A whole-netlist Verilator build
 holds about 5 GB before it starts code generation and did not finish in 30
 minutes. ``dv/gatesim/split_netlist.py`` therefore writes one file per
 module, and every module of 20,000 cells or more is built alone as a
-Verilator library, two at a time. The netlist of revision d3b7052 gives 11
+Verilator library, two at a time. The netlist of revision df779eb gives 12
 such blocks.
 
 The target makes four runs, each with the arguments of the RTL test of the

@@ -1151,10 +1151,10 @@ its seed and the unit testbenches, two at a time, in a build with line and
 user coverage. A run that fails fails the target, unless its test is listed
 as known. It runs at 16 x 24 in CI. A run at 64 x 72
 (``make coverage COV_GRIDS=full COV_DIR=build/coverage_full``) adds about 15
-minutes, so it runs outside CI. It misses one cover point (two events in the
-event-info queue), which only occurs at 16 x 24, and one more branch, which
-only 16 x 24 tests reach. Both grids together (``COV_GRIDS="small full"``)
-hit every cover point.
+minutes, so it runs outside CI. At revision 23fe515 it reached every line
+and branch and missed one cover point (two events in the event-info queue),
+which only occurs at 16 x 24, so the target fails there. Both grids
+together (``COV_GRIDS="small full"``) hit every cover point.
 
 Formal proofs
 -------------

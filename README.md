@@ -27,6 +27,17 @@ ASAP7 reference flow) and one synchronous active-low reset.
             +--> table ports --> zvj_calib (gains, masks), zvj_eg_tau (isolation)
 ```
 
+## Release 1.0
+
+Release 1.0 reads 0x00000100 in the VERSION register (0x03C). It contains
+every unit of the diagram above at both grids, the register header, the
+documents below and the tests of `make ci`. Every unit is laid out at
+16 x 24, and every run but `readout` meets timing at both corners. The
+whole chip is synthesized and timed at 64 x 72 (section "Layout" and the
+measured results). It leaves out a layout of the whole chip, gate-level
+runs of the register races, resets in flight and table writes under
+traffic, and the companion blocks.
+
 ## Features
 
 - 64 x 72 tower grid, one eta column per cycle, one event every 66 cycles
@@ -44,9 +55,10 @@ ASAP7 reference flow) and one synchronous active-low reset.
   derandomizer, AXI4-Stream records with backpressure and busy. Ring slots,
   derandomizer entries, slot expiry and the refused window are parameters
   of zvj_readout.
-- APB4 register block with zero-wait writes and two-wait reads, and a C
-  header (`sw/zvj_regs.h`). Each table is held in the unit that reads it and
-  is written and read back through one narrow table port per unit.
+- APB4 register block with zero-wait writes and two-wait reads, ID and
+  VERSION registers, and a C header (`sw/zvj_regs.h`). Each table is held
+  in the unit that reads it and is written and read back through one narrow
+  table port per unit.
 
 The documents are in `doc/`:
 
@@ -94,43 +106,50 @@ implementation notes (section "Flow").
 ## Measured results
 
 The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
-HOME, held to two cores with `taskset`) on revision fa02b2a, where all 154
-top-level tests pass, 71 at 64 x 72 in `make test-full` and 83 at 16 x 24 in
-the coverage build. It took 49 minutes, 26 of them in the mutant
-stage on every row of the table. Later revisions changed documents, the
-default tests of `draw.sh` and one walk of the table in `run.sh` (checked on
-four rows). The tests of the rows that name cf16c7c pass in this run, but
-their figures were not read again from it. The RTL has not changed since
-that revision but for an assertion.
+HOME, `make -j2` on a machine that ran two layouts beside it) on revision
+23fe515, where all 156 top-level tests pass, 72 at 64 x 72 in
+`make test-full` and 84 at 16 x 24 in the coverage build. It took 37
+minutes, 16 of them in the mutant stage on every row of the table. Later
+revisions change documents only.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
-| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | cf16c7c |
-| one event every 66 cycles, no loss | `make test` (`gaps`, back-to-back frames in every random run) | no frame lost or reordered | cf16c7c |
-| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | cf16c7c |
-| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules | cf16c7c |
-| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | cf16c7c |
-| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst error 0.075 GeV (1.750 GeV against 1.675 GeV, `isolation_entries_small`), so every event is at least 0.178 GeV inside the limit. MHT stays at least 0.193 GeV inside it | cf16c7c |
-| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,814), 100.0 % of branches (532), 32 of 32 cover points hit | fa02b2a |
-| the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 99.9 % of lines, 99.6 % of branches, 31 of 32 cover points (verification notes, section "Coverage") | 5024039 |
-| sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | fa02b2a |
-| mutants | `make mutants` (in `make ci`) | 87 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank: 75 killed, 11 proved equivalent, m63 waived as it does not elaborate, none open (verification notes, section "Mutants") | fa02b2a |
-| 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +607 ps, 1,263,796 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | d3b7052 |
-| gate-level netlist equal to the model | `make gatesim` (`gatesim-compare`, 16 x 24 netlist) | every event and record of the four `gatesim_*_small` stimuli matched the model, with L1As and o_busy, saturated towers, lane faults, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | d3b7052 |
-| known outputs after reset from X | `make gatesim` (`gatesim-reset`, same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | d3b7052 |
+| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | 23fe515 |
+| one event every 66 cycles, no loss | `make test` (`gaps`, `back_to_back_l1a`, back-to-back frames in every random run) | no frame lost or reordered | 23fe515 |
+| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | 23fe515 |
+| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `back_to_back_l1a*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules. With an L1A for every event of a back-to-back run, 500 of 500 frames at 64 x 72 and 1,000 of 1,000 at 16 x 24 give one record each | 23fe515 |
+| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | 23fe515 |
+| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst margin at `isolation_entries_small` (1.750 GeV against 1.675 GeV), so every event is at least 0.178 GeV inside the limit. MHT stays at least 0.193 GeV inside it | 23fe515 |
+| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,815), 100.0 % of branches (533), 32 of 32 cover points hit | 23fe515 |
+| the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 100.0 % of lines (1,815) and branches (533), 31 of 32 cover points. The target fails on the one it misses, two events in the event-info queue, which only the 16 x 24 timing reaches (verification notes, section "Coverage") | 23fe515 |
+| sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | 23fe515 |
+| mutants | `make mutants` (in `make ci`) | 87 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank: 75 killed, 11 proved equivalent, m63 waived as it does not elaborate, none open (verification notes, section "Mutants") | 23fe515 |
+| 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +481 ps, 1,268,588 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | b5e45ea |
+| gate-level netlist equal to the model | `make gatesim` (`gatesim-compare`, 16 x 24 netlist) | every event and record of the four `gatesim_*_small` stimuli matched the model, with L1As and o_busy, saturated towers, lane faults, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | df779eb |
+| known outputs after reset from X | `make gatesim` (`gatesim-reset`, same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | df779eb |
+
+The RTL of revisions b5e45ea and df779eb is that of release 1.0.
 
 ## Layout
 
 The units are laid out at 16 x 24, by submodule where a unit is large
-(implementation notes, sections "Units and cuts" and "Layout results"). Of
-the 26 runs of `syn/pnr_runs.txt`, 24 pass and `readout` fails (`make pnr`,
-figures from `make pnr-report`). A pass routes every net with no DRC
-violation and no negative slack at the WC or BC corner. Slacks are in ps,
-and cells are standard cells after routing, fillers excluded. The RTL of
-every run is that of this revision but for an assertion of zvj_lane_count,
-which synthesis does not read. The runs of the table but `iso_table`,
-`sort_clu`, `regs`, `eg_tau_window` and `jet_window` were made with a hold
-margin of 20 ps or less, before it went to 25 ps.
+(implementation notes, sections "Units and cuts" and "Layout results"). A
+run passes when it routes every net with no DRC violation and has no
+negative slack at the WC or BC corner. Of the 26 runs of
+`syn/pnr_runs.txt`, 25 pass and `readout` misses hold at BC by 4.3 ps
+(Known issues). Slacks are in ps, and cells are standard cells after
+routing, fillers excluded. Each row's figures are those of
+`make pnr-report RUN=name` on the build of that run (`make pnr RUN=name`).
+Build folders are not part of the repository, so on a fresh clone
+`make pnr-report` fails until the runs are made again.
+
+For every row, `git diff` from its revision to the release shows no change
+in the files of the run's module hierarchy but an assertion of
+zvj_lane_count (`link_rx`) and, for the runs older than 3e820fb, the table
+port type that zvj_pkg gained, which those units do not use. So the RTL of
+every run is that of release 1.0. The runs but `iso_table`, `sort_clu`,
+`regs`, `eg_tau_window`, `jet_window`, `readout` and `sort_jet` were made
+with a hold margin of 20 ps or less, before it went to 25 ps.
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
@@ -148,46 +167,52 @@ margin of 20 ps or less, before it went to 25 ps.
 | `sort_jet_rank` | 14,896 | 46 % | +426.5 | +288.1 | d72ea7f |
 | `sort_clu_net` | 23,859 | 47 % | +1,003.5 | +16.0 | 69048af |
 | `mht_vector` | 27,728 | 46 % | +286.9 | +21.5 | 269dfb1 |
-| `regs` | 8,042 | 46 % | +674.6 | +39.3 | ef0f95c |
+| `regs` | 8,028 | 47 % | +677.4 | +40.8 | b5e45ea |
 | `calib` | 44,148 | 46 % | +634.0 | +15.3 | 5c236cc |
 | `eg_tau_iso` | 20,113 | 33 % | +1,154.5 | +12.0 | 5c236cc |
 | `iso_table` | 18,527 | 46 % | +454.8 | +41.9 | e9c394f |
 | `sort_clu` | 25,618 | 46 % | +683.6 | +29.9 | d3b7052 |
 | `eg_tau_window` | 46,739 | 50 % | +577.1 | +21.2 | 3493671 |
 | `jet_window` | 49,923 | 49 % | +395.0 | +19.9 | d7152be |
-| `readout` (fails) | 36,815 and 4 macros | 31 % | +912.6 | -6.7 | 6306c94 |
+| `readout` (fails) | 37,445 and 4 macros | 31 % | +907.6 | -4.3 | 48d8353 |
+| `sort_jet` | 36,580 | 31 % | +648.1 | +31.6 | 48d8353 |
 | `jet_glue` | 664 | 24 % | +1,421.4 | +36.0 | 1a1642a |
 | `eg_tau_glue` | 792 | 24 % | +1,468.5 | +34.0 | 1a1642a |
 | `sums_glue` | 670 | 22 % | +916.9 | +36.9 | 1a1642a |
 
 ## Known issues
 
-- The layout is not complete, so `make pnr-report` fails. `sort_jet` has
-  not been made. At 39,517 cells after synthesis it needs about 10 to 15 GB
-  and two hours to route, as `jet_window` (43,462 cells, 14.8 GB, 2 hours
-  19 minutes) and `sort_clu` (32,590 cells, 9.1 GB) did, so it is made
-  alone.
-- `readout` misses hold at BC by 6.7 ps (TNS -13.0 ps) in its first attempt,
-  at the write-data pins of the object ring macros. The hold margin has
-  since gone from 10 to 25 ps, because nothing repairs hold after detailed
-  routing, and `readout` has not been laid out again with it.
+- `readout` misses hold at BC by 4.3 ps (TNS -5.1 ps) in its second
+  attempt, after 6.7 ps in its first, at the write-data pins of an object
+  ring macro. The clock pin of that macro sits 47 ps of wire past its last
+  buffer, against a library hold time of 50 ps, and the flow's hold repair
+  after global routing stopped at +3.8 ps there, short of its 25 ps margin.
+  Nothing repairs hold after detailed routing. So `make pnr-report` fails
+  on this run. The miss is in the layout run, not in the RTL, whose
+  readout tests and gate-level runs pass.
 - The glue runs lay out the cells at the parent's own level but not its
   wiring between submodules and ports, and paths through a cut instance are
-  timed only in pieces against the port budget.
+  timed only in pieces against the port budget, because the whole chip is
+  too large to route on these 24 GB machines and its parents are laid out
+  without their cut children.
 - Resets in flight, table writes under traffic, counter saturation and the
-  register races have run only on the RTL, not on the gate-level netlist.
+  register races have run only on the RTL, not on the gate-level netlist,
+  because `make gatesim` runs four stimuli chosen for the data path, the
+  lane faults and the readout.
 - `bit_race` and `counter_race` aim their reads with the harness's own
   delays, so their race counts are counted on the harness's timeline.
-  FRAME_OPEN is not read while CTRL.ENABLE or the lane enables change.
+  FRAME_OPEN is not read while CTRL.ENABLE or the lane enables change,
+  because `bit_race` moves FRAME_OPEN only with frames and idle crossings.
   `counter_race` meets the RECORDS_SENT and BUSY_CYCLES updates less often
   than the others, because they depend on when the DAQ accepts a word.
 - Only the `isolation_entries` tests judge clusters by every isolation table
   entry, with no pile-up, no saturated tower, the reset gains and limits
-  below 0x100.
+  below 0x100, because the clusters of the other tests reach only part of
+  each table.
 - The mutant m63 does not elaborate and is waived. m71 and m87 are killed
   only by `sums_tb`, which drives random tags on invalid beats. Every
   top-level test misses them, because link_rx holds the tag after the last
   column. The m64 and m54 proofs hold at the sizes of the formal harnesses
   only.
-- `sums_tb` never resets zvj_sums in the middle of a run, so resets in
-  flight are checked for the sums at the top level only.
+- `sums_tb` has no reset in the middle of a run, so resets in flight are
+  checked for the sums at the top level only (`reset_sweep_small`).
