@@ -106,24 +106,24 @@ implementation notes (section "Flow").
 ## Measured results
 
 The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
-HOME, `make -j2` on a machine that ran two layouts beside it) on revision
-23fe515, where all 156 top-level tests pass, 72 at 64 x 72 in
-`make test-full` and 84 at 16 x 24 in the coverage build. It took 37
-minutes, 16 of them in the mutant stage on every row of the table. Later
-revisions change documents only.
+HOME, held to two cores with `taskset`) on revision dd4a577, which differs
+from the release only in this README. All 156 top-level tests pass, 72 at
+64 x 72 in `make test-full` and 84 at 16 x 24 in the coverage build. It
+took 27 minutes, 14 of them in the mutant stage on every row of the table. The coverage run at 64 x 72 was
+made on 23fe515, whose RTL and tests are those of the release.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
-| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | 23fe515 |
-| one event every 66 cycles, no loss | `make test` (`gaps`, `back_to_back_l1a`, back-to-back frames in every random run) | no frame lost or reordered | 23fe515 |
-| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | 23fe515 |
-| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `back_to_back_l1a*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules. With an L1A for every event of a back-to-back run, 500 of 500 frames at 64 x 72 and 1,000 of 1,000 at 16 x 24 give one record each | 23fe515 |
-| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | 23fe515 |
-| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst margin at `isolation_entries_small` (1.750 GeV against 1.675 GeV), so every event is at least 0.178 GeV inside the limit. MHT stays at least 0.193 GeV inside it | 23fe515 |
-| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,815), 100.0 % of branches (533), 32 of 32 cover points hit | 23fe515 |
+| constant latency, trailer to last frame beat, at most 48 | `make test` (`latency`, `latency_small`, checked in every run) | 42 cycles for every event at 64 x 72 and 16 x 24 | dd4a577 |
+| one event every 66 cycles, no loss | `make test` (`gaps`, `back_to_back_l1a`, back-to-back frames in every random run) | no frame lost or reordered | dd4a577 |
+| objects and sums bit for bit with the model | `make test` (every `--compare` run) | every frame of every test equal | dd4a577 |
+| readout loses, duplicates or corrupts no accepted event | `make test` (`readout_*`, `l1a_*`, `back_to_back_l1a*`, `orbit_wrap*`), readout testbench | every matched L1A gives exactly one record equal to the model's frame, and the matches equal the L1As for the node's own crossings less those refused by the readout rules. With an L1A for every event of a back-to-back run, 500 of 500 frames at 64 x 72 and 1,000 of 1,000 at 16 x 24 give one record each | dd4a577 |
+| 500 crossings of trigger latency, back-to-back accepts under a stalled DAQ | `make test` (`l1a_latency_500`, 64 x 72) | 464 L1As matched, 464 records, o_busy high 41.7 % of the run, no overflow | dd4a577 |
+| MET within 0.25 GeV + 0.2 % of double precision | `make test` (every `--compare` run) | worst margin at `isolation_entries_small` (1.750 GeV against 1.675 GeV), so every event is at least 0.178 GeV inside the limit. MHT stays at least 0.193 GeV inside it | dd4a577 |
+| line and branch coverage at least 90 % | `make coverage` (16 x 24) | 100.0 % of lines (1,815), 100.0 % of branches (533), 32 of 32 cover points hit | dd4a577 |
 | the same at 64 x 72 | `make coverage COV_GRIDS=full COV_DIR=build/coverage_full` (outside CI) | 100.0 % of lines (1,815) and branches (533), 31 of 32 cover points. The target fails on the one it misses, two events in the event-info queue, which only the 16 x 24 timing reaches (verification notes, section "Coverage") | 23fe515 |
-| sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | 23fe515 |
-| mutants | `make mutants` (in `make ci`) | 87 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank: 75 killed, 11 proved equivalent, m63 waived as it does not elaborate, none open (verification notes, section "Mutants") | 23fe515 |
+| sorter and readout properties | `make formal`, `make formal-sva` | all seven proofs pass, five of them unbounded, and the four SVA runs pass (verification notes, section "Formal proofs") | dd4a577 |
+| mutants | `make mutants` (in `make ci`) | 87 rows, at least two in every RTL file with logic but zvj_jet and zvj_sort_rank: 75 killed, 11 proved equivalent, m63 waived as it does not elaborate, none open (verification notes, section "Mutants") | dd4a577 |
 | 440 MHz (2,272 ps) at the slow corner, data pins only | `make synth` (whole chip, 64 x 72, ASAP7) | worst setup slack +481 ps, 1,268,588 cells and 4 macros (implementation notes, section "Whole-chip synthesis") | b5e45ea |
 | gate-level netlist equal to the model | `make gatesim` (`gatesim-compare`, 16 x 24 netlist) | every event and record of the four `gatesim_*_small` stimuli matched the model, with L1As and o_busy, saturated towers, lane faults, BX splits and clusters of ET 256 or more beside their isolation table entry (implementation notes, section "Gate-level runs") | df779eb |
 | known outputs after reset from X | `make gatesim` (`gatesim-reset`, same netlist, Icarus) | all eight checked outputs known in the 400 cycles after a reset of 8 cycles and of 1 cycle | df779eb |
