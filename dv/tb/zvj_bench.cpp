@@ -420,12 +420,14 @@ void Bench::sample_apb(bool rst_n, std::optional<ApbOp>& completed) {
     fail_register(where + text);
   }
   if (!apb_op_.write && apb_op_.planned && !slverr) {
-    const uint64_t planned = std::min<uint64_t>(planned_counts_[apb_op_.address].seen(apb_sample_), 0xFFFF);
+    const CountFamily family =
+        apb_op_.address >= reg::kTrlErrCount ? CountFamily::kTrailerErrors : CountFamily::kHeaderErrors;
+    const uint32_t planned = counter_word(family, planned_counts_[apb_op_.address].seen(apb_sample_));
     ++planned_reads_;
     if (rdata != planned) {
       ++planned_misses_;
-      std::snprintf(text, sizeof text, ": fault plan gives %llu, seen %u (sample cycle %llu)",
-                    static_cast<unsigned long long>(planned), rdata, static_cast<unsigned long long>(apb_sample_));
+      std::snprintf(text, sizeof text, ": fault plan gives %u, seen %u (sample cycle %llu)", planned, rdata,
+                    static_cast<unsigned long long>(apb_sample_));
       fail_register(where + text);
     }
   }

@@ -369,16 +369,7 @@ CountFamily RegModel::family_at(uint32_t address) const {
 }
 
 uint32_t RegModel::counter_value(CountFamily family, const TimedCount& count, std::optional<uint64_t> sample) const {
-  const uint64_t raw = count.seen(sample);
-  switch (family) {
-    case CountFamily::kEventCount:
-      return static_cast<uint32_t>(raw);
-    case CountFamily::kHeaderErrors:
-    case CountFamily::kTrailerErrors:
-      return static_cast<uint32_t>(std::min<uint64_t>(raw, 0xFFFF));
-    default:
-      return static_cast<uint32_t>(std::min<uint64_t>(raw, 0xFFFFFFFF));
-  }
+  return counter_word(family, count.seen(sample));
 }
 
 uint32_t RegModel::readout(Readout counter) const {

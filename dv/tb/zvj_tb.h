@@ -221,6 +221,19 @@ constexpr int kLostValidDelay = 5;  // HDR_ERR_COUNT after the tower slot that l
 
 inline int count_delay(CountFamily family) { return kCountDelay[static_cast<int>(family)]; }
 
+// Register word of a counter that has seen raw increments
+inline uint32_t counter_word(CountFamily family, uint64_t raw) {
+  switch (family) {
+    case CountFamily::kEventCount:
+      return static_cast<uint32_t>(raw);
+    case CountFamily::kHeaderErrors:
+    case CountFamily::kTrailerErrors:
+      return static_cast<uint32_t>(std::min<uint64_t>(raw, 0xFFFF));
+    default:
+      return static_cast<uint32_t>(std::min<uint64_t>(raw, 0xFFFFFFFF));
+  }
+}
+
 class TimedCount {
  public:
   struct Increment {
