@@ -106,14 +106,15 @@ implementation notes (section "Flow").
 ## Measured results
 
 The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
-HOME, held to two cores with `taskset`) on revision dd4a577. The release
-differs from it in this README and in one harness function that now serves
-the register model and the lane-counter reads of the fault plan alike,
-after which the lane, register and counter tests passed again at both
-grids. All 156 top-level tests pass, 72 at
-64 x 72 in `make test-full` and 84 at 16 x 24 in the coverage build. It
-took 27 minutes, 14 of them in the mutant stage on every row of the table. The coverage run at 64 x 72 was
-made on 23fe515, whose RTL and tests are those of the release.
+HOME, held to two cores with `taskset`) on revision dd4a577. All 156
+top-level tests pass, 72 at 64 x 72 in `make test-full` and 84 at 16 x 24
+in the coverage build. It took 27 minutes, 14 of them in the mutant stage
+on every row of the table. The release differs from dd4a577 in this README
+and in one harness function that now serves the register model and the
+lane-counter reads of the fault plan alike. After that change the lane and
+register tests passed again at both grids and the counter tests at
+16 x 24. The coverage run at 64 x 72 was made on 23fe515, whose RTL and
+tests are those of the release.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
