@@ -1,14 +1,16 @@
 # DESIGN
-# DESIGN_NAME picks the top of a run (zvj_top by default), ZVJ_GRID picks the
-# grid (full 64 x 72, small 16 x 24) and ZVJ_PARAMS sets parameters of that
-# top as NAME VALUE pairs. ZVJ_CUT names modules whose instances directly
-# below the top are laid out by runs of their own (syn/cut.tcl).
+# DESIGN_NAME picks the top of a run (zvj_top by default) and ZVJ_FILELIST
+# its file list (rtl/zvj.f by default). ZVJ_GRID picks the grid of zvj (full
+# 64 x 72, small 16 x 24) and ZVJ_PARAMS sets parameters of the top as NAME
+# VALUE pairs. ZVJ_CUT names modules whose instances directly below the top
+# are laid out by runs of their own (syn/cut.tcl).
 export PLATFORM         = asap7
 export DESIGN_NAME     ?= zvj_top
 export DESIGN_NICKNAME  = zvj
 
 ZVJ_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
-ZVJ_RTL  := $(shell sed -e 's/\#.*//' $(ZVJ_ROOT)/rtl/zvj.f)
+ZVJ_FILELIST ?= rtl/zvj.f
+ZVJ_RTL  := $(shell sed -e 's/\#.*//' $(ZVJ_ROOT)/$(ZVJ_FILELIST))
 ZVJ_GRID ?= full
 
 export VERILOG_FILES = $(addprefix $(ZVJ_ROOT)/,$(ZVJ_RTL))

@@ -44,6 +44,7 @@ cd "$build"
     FLOW_VARIANT="$variant" \
     ZVJ_PARAMS="${ZVJ_PARAMS:-}" \
     ZVJ_CUT="${ZVJ_CUT:-}" \
+    ZVJ_FILELIST="${ZVJ_FILELIST:-rtl/zvj.f}" \
     NUM_CORES=2 \
     synth 2>&1 | tee "$build/$variant.make.log"
 grep -E "Elapsed|Maximum resident" "$build/$variant.time"
@@ -55,6 +56,7 @@ make -s -f "$flow/Makefile" \
   WORK_HOME="$build" \
   DESIGN_NAME="$top" \
   FLOW_VARIANT="$variant" \
+  ZVJ_FILELIST="${ZVJ_FILELIST:-rtl/zvj.f}" \
   print-LIB_FILES | sed -n "s/^LIB_FILES: //p" >"$build/$variant.libs"
 
 ZVJ_TOP=$top \
