@@ -210,7 +210,8 @@ module zvj_topo_pair
   end
 
   if (ET_W % 2 != 0 || MANT_W % 2 != 0 || MANT_W > DIFF_W || R_TOP_W > MANT_PART_W
-      || 2 ** EXP_W < PROD_W + DIFF_W - 1 || DPHI_W > DETA_W || DR2_W < SQUARE_W + 1) begin : g_bad_widths
+      || 2 ** EXP_W < PROD_W + DIFF_W - 1 || DPHI_W > DETA_W
+      || DR2_W < SQUARE_W + 1) begin : g_bad_widths
     $error("zvj_topo_pair widths do not fit the mass code");
   end
 
