@@ -113,6 +113,28 @@ void check_mass(std::mt19937_64& random) {
               cases, ets.size(), 100.0 * worst, worst_a, worst_b, worst_deta, worst_dphi, worst_code,
               mass_code_gev2(worst_code), exact_m2(worst_a, worst_b, worst_deta, worst_dphi));
   if (!(worst <= kMassTolerance)) fail("mass", format("worst relative error %.4f %% above 1 %%", 100.0 * worst));
+
+  // Bound over every ET pair. The code loses at most 2^-15 in each mantissa
+  // and 2^-10 in the fraction, and the tables add their own rounding.
+  double table_worst = 0.0;
+  int table_deta = 0, table_dphi = 0;
+  for (int deta = 0; deta < 64; ++deta)
+    for (int dphi = 0; dphi <= 36; ++dphi) {
+      if (deta == 0 && dphi == 0) continue;
+      const double exact = std::cosh(0.087 * deta) - std::cos(2.0 * kPi * dphi / 72.0);
+      const double table = double(cosh_entry(deta) - cos_entry(dphi)) / double(1 << 18);
+      const double error = std::fabs(table - exact) / exact;
+      if (error > table_worst) {
+        table_worst = error;
+        table_deta = deta;
+        table_dphi = dphi;
+      }
+    }
+  const double truncation = 1.0 - (1.0 - std::ldexp(1.0, -15)) * (1.0 - std::ldexp(1.0, -15)) * (1.0 - std::ldexp(1.0, -10));
+  const double bound = (1.0 + table_worst) / (1.0 - truncation) - 1.0;
+  std::printf("mass: table rounding at most %.4f %% (DETA %d, DPHI %d), bound over every ET pair %.4f %%\n",
+              100.0 * table_worst, table_deta, table_dphi, 100.0 * bound);
+  if (!(bound <= kMassTolerance)) fail("mass", format("bound %.4f %% above 1 %%", 100.0 * bound));
 }
 
 // The code only truncates, so its value lies just below the product of the
