@@ -1,5 +1,5 @@
 # Elaboration checks on the whole design
-hierarchy -check -top zvj_top
+hierarchy -check
 proc
 opt_clean
 check -assert
