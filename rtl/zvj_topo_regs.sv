@@ -266,10 +266,11 @@ module zvj_topo_regs
         result.windows.dr2_min = word[DR2_MIN_LSB+:DR2_W];
         result.windows.dr2_max = word[DR2_MAX_LSB+:DR2_W];
       end
-      default: begin
+      ALGO_MASS: begin
         result.windows.mass_min = word[MASS_MIN_LSB+:MASS_W];
         result.windows.mass_max = word[MASS_MAX_LSB+:MASS_W];
       end
+      default: result = algo;
     endcase
     return result;
   endfunction
