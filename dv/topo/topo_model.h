@@ -6,6 +6,7 @@
 #include <deque>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 namespace topo {
@@ -121,7 +122,7 @@ struct CycleEvents {
   bool opened = false;
   bool refused = false;
   bool stray = false;
-  bool malformed = false;  // with opened, known at once in the model
+  bool malformed = false;  // in the cycle of beat F + 4, with index_error
   bool index_error = false;
   bool commit_taken = false;
 };
