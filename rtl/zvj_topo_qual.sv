@@ -121,6 +121,8 @@ module zvj_topo_qual
   initial begin
     assert (N_JETS <= 2 ** RANK_W && N_EGS <= 2 ** RANK_W && N_TAUS <= 2 ** RANK_W)
     else $fatal(1, "zvj_topo_qual: a list is longer than the rank field");
+    assert (N_LEGS == 2)
+    else $fatal(1, "zvj_topo_qual: flags are made for legs A and B only");
   end
 
   flags_held :
