@@ -284,6 +284,7 @@ void Bench::tick() {
     refused_cycles_.push_back(cycle);
   }
   if (rules.stray) {
+    reach("stray");
     ++stray_;
     stray_cycles_.push_back(cycle);
   }

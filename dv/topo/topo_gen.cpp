@@ -240,9 +240,10 @@ Frame ZvjSource::next(uint32_t bx, uint32_t evnum) {
   in.evnum = evnum & 0xFFFFFF;
   in.thr = thresholds_;
 
-  // Isolation limits in the middle of the range, so both outcomes occur
-  for (auto& row : in.tab.eg_iso_lut) row.fill(24);
-  for (auto& row : in.tab.tau_iso_lut) row.fill(48);
+  // Limits near the median isolation of the generator at 140 pile-up, so
+  // both outcomes occur
+  for (auto& row : in.tab.eg_iso_lut) row.fill(90);
+  for (auto& row : in.tab.tau_iso_lut) row.fill(153);
   generator_.fill(in);
 
   const zvj::EventOut out = zvj::run_event(in);

@@ -718,7 +718,9 @@ void Scenario::frame_errors() {
       cursor_ = std::max(cursor_, first + uint64_t(beat) + 5);
     }
   };
-  program(random_set());
+  std::vector<topo::Algo> set = random_set();
+  for (int index = 0; index < params_.n_algo; index += 2) set[size_t(index)] = open_algo(kLists[index % 3], topo::kJet);
+  program(set);
   commit_and_wait();
   stream_with_traffic(false);
 }
@@ -849,13 +851,18 @@ void Scenario::commit_race() {
     words.erase(words.begin());
     for (const auto& word : words) write(word.first, word.second);
 
-    // A pause in the frames now and then, so PENDING waits
-    if (round % 9 == 8) cursor_ = std::max(cursor_, apb_now()) + 3 * topo::kSpacing;
-
-    const int offset = round % 7 - 3;
+    int offset = round % 7 - 3;
     frames_until(apb_now() + 60);
-    const auto frame = opened_from(apb_now() + 6);
+    auto frame = opened_from(apb_now() + 6);
     if (!frame) break;
+
+    // Now and then the commit comes after the last frame placed, which a
+    // pause in the frames follows, so PENDING waits
+    if (round % 8 == 5 && opened_.back() >= apb_now() + 6) {
+      frame = opened_.back();
+      offset = 3;
+      cursor_ += 4 * topo::kSpacing;
+    }
     const uint64_t commit = uint64_t(int64_t(*frame) + offset);
     write_done_at(commit - 2, enable.first, enable.second);
     write_done_at(commit, topo::reg::kCommit, 1);
@@ -876,7 +883,7 @@ void Scenario::commit_race() {
       }
     }
 
-    const int probe = (round / 7) % 9;
+    const int probe = round % 9;
     if (probe < 7) {
       const uint64_t at = uint64_t(int64_t(taker) + probe - 3);
       const uint32_t address = words[pick(uint32_t(words.size()))].first;
