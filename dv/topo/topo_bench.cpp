@@ -265,7 +265,7 @@ void Bench::tick() {
   dut_->i_paddr = in.paddr;
   dut_->i_pwdata = in.pwdata;
   dut_->i_pstrb = in.pstrb;
-  dut_->i_pprot = noise_() & 7;
+  dut_->i_pprot = apb_phase_ == ApbPhase::kIdle ? noise_() & 7 : (apb_noise_ >> 4) & 7;
   dut_->i_clk = 0;
   dut_->eval();
 
@@ -311,7 +311,17 @@ void Bench::tick() {
   context_->timeInc(1);
   if (context_->gotError() && !assertion_seen_) {
     assertion_seen_ = true;
-    fail_interface("assertion failed in the design at cycle " + std::to_string(cycle));
+    std::string where;
+    for (const auto& reset : resets_)
+      if (reset.first <= cycle)
+      {
+        where = ", " + std::to_string(cycle - reset.first) + " cycles after the start of the reset in cycles " +
+                std::to_string(reset.first) + " to " + std::to_string(reset.second - 1);
+        const auto after = std::upper_bound(first_beats_.begin(), first_beats_.end(), reset.first);
+        if (after != first_beats_.begin())
+          where += ", " + std::to_string(reset.first - *std::prev(after)) + " cycles after a first beat";
+      }
+    fail_interface("assertion failed in the design at cycle " + std::to_string(cycle) + where);
   }
   was_reset_ = !rst_n;
   ++cycle_;
@@ -359,6 +369,7 @@ void Bench::drive_apb(topo::Inputs& in) {
     apb_run_ = 0;
     apb_waited_ = 0;
     apb_phase_ = ApbPhase::kSetup;
+    apb_noise_ = noise_();
     if (apb_current_.op.aimed && apb_current_.op.cycle != cycle_)
       fail_interface("aimed " + std::string(apb_current_.op.write ? "write of " : "read of ") +
                      register_name(params_, apb_current_.op.address) + " set up at cycle " +
@@ -373,12 +384,14 @@ void Bench::drive_apb(topo::Inputs& in) {
     in.pstrb = uint32_t(noise_() & 0xF);
     return;
   }
+  // The ignored bits stay as drawn for the whole transfer, as APB keeps
+  // every signal of a transfer stable.
   const ApbOp& op = apb_current_.op;
   in.psel = true;
   in.penable = apb_phase_ == ApbPhase::kAccess;
   in.pwrite = op.write;
-  in.paddr = (op.address & 0xFFC) | uint32_t(noise_() & 3);
-  in.pwdata = op.write ? op.data : uint32_t(noise_());
+  in.paddr = (op.address & 0xFFC) | uint32_t(apb_noise_ & 3);
+  in.pwdata = op.write ? op.data : uint32_t(apb_noise_ >> 8);
   in.pstrb = op.write ? op.strb : 0;
 }
 
@@ -551,6 +564,9 @@ void Bench::judge_decision(const topo::Outputs& seen, const topo::Outputs& expec
     }
   }
 
+  const auto shown = [](const Miss& miss, uint64_t value) {
+    return std::string(miss.field) == "latency" ? std::to_string(value) : hex(value);
+  };
   bool failing = false;
   for (const Miss& miss : misses) {
     if (known_.groups.count(miss.group)) {
@@ -561,12 +577,12 @@ void Bench::judge_decision(const topo::Outputs& seen, const topo::Outputs& expec
     if (!first_mismatch_shown_) {
       first_mismatch_shown_ = true;
       std::cout << kPrefix << "first mismatching decision at cycle " << cycle_ << ", frame " << name << ": "
-                << miss.field << " expected " << hex(miss.want) << " seen " << hex(miss.seen)
+                << miss.field << " expected " << shown(miss, miss.want) << " seen " << shown(miss, miss.seen)
                 << (miss.invariant ? "" : " (model)") << "\n";
     } else if (reported_++ < kMaxReports) {
       std::cout << kPrefix << "mismatch at cycle " << cycle_ << ", frame " << name << ": " << miss.field
-                << " expected " << hex(miss.want) << " seen " << hex(miss.seen) << (miss.invariant ? "" : " (model)")
-                << "\n";
+                << " expected " << shown(miss, miss.want) << " seen " << shown(miss, miss.seen)
+                << (miss.invariant ? "" : " (model)") << "\n";
     }
   }
   if (matched) expected_.pop_front();

@@ -257,6 +257,7 @@ class Bench {
   ApbDone apb_current_;
   int apb_run_ = 0;       // access cycles outside reset since the last reset cycle
   int apb_waited_ = 0;    // access cycles in all
+  uint64_t apb_noise_ = 0;  // ignored address bits, PPROT and read PWDATA of the transfer
   std::vector<ApbDone> apb_log_;
 
   // DECISIONS

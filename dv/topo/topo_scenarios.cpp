@@ -1008,9 +1008,10 @@ void Scenario::reset_run() {
     uint64_t latest = 0;
     for (int frame = 0; frame < 3; ++frame) latest = place(objects_.random_frame(), chance(0.1) ? random_fault() : FrameFault{});
     apb_cursor_ = std::max(apb_cursor_, latest - 2 * topo::kSpacing + 1);
-    const uint64_t offset = round < 41 ? uint64_t(round) : pick(41);
+    // Every offset with resets of 1, 2 and 3 cycles, then random ones
+    const uint64_t offset = round < 123 ? uint64_t(round % 41) : pick(41);
+    const uint64_t length = round < 123 ? uint64_t(1 + round / 41) : range(1, 3);
     const uint64_t start = latest + offset;
-    const uint64_t length = range(1, 3);
     const uint64_t end = start + length;
     bench_.reset_at(start, length);
 
