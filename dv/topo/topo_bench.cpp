@@ -302,7 +302,7 @@ void Bench::tick() {
     rules_.refused_done().pop_front();
   }
 
-  monitor(rst_n, expected, in);
+  monitor(rst_n, expected);
   sample_apb(rst_n, expected, in);
 
   context_->timeInc(1);
@@ -470,8 +470,7 @@ void Bench::sample_apb(bool rst_n, const topo::Outputs& expected, const topo::In
 
 // DECISIONS
 
-void Bench::monitor(bool rst_n, const topo::Outputs& expected, const topo::Inputs& in) {
-  (void)in;
+void Bench::monitor(bool rst_n, const topo::Outputs& expected) {
   if (!rst_n) {
     expected_.clear();
     if (dut_->o_dec_valid) {
@@ -490,7 +489,6 @@ void Bench::monitor(bool rst_n, const topo::Outputs& expected, const topo::Input
   seen.dec_algo = dut_->o_dec_algo & ((1u << params_.n_algo) - 1);
 
   if (expected.dec_valid) {
-    ++expected_decisions_;
     for (int algo = 0; algo < params_.n_algo; ++algo) {
       if (expected.dec_error) continue;
       const bool fired = (expected.dec_algo >> algo) & 1;
@@ -686,7 +684,7 @@ void Bench::note_frame(const OpenedFrame& frame) {
   }
 
   if (!frame.malformed()) {
-    tally_pairs(slots, frame.active);
+    tally_pairs(slots);
     tally_legs(slots, frame.active);
     tally_windows(slots, frame.active);
   }
@@ -709,8 +707,7 @@ void Bench::note_frame(const OpenedFrame& frame) {
     previous_slots_ = slots;
 }
 
-void Bench::tally_pairs(const std::vector<topo::Object>& slots, const std::vector<topo::Algo>& set) {
-  (void)set;
+void Bench::tally_pairs(const std::vector<topo::Object>& slots) {
   int count = 0;
   std::array<int, 3> per_list{};
   for (const topo::Object& object : slots) {
@@ -951,6 +948,8 @@ void Bench::tally_log() {
       if (offset <= 40) reach("reset_" + std::to_string(offset));
     }
     if (std::binary_search(opened_cycles_.begin(), opened_cycles_.end(), end)) reach("reset_first_beat");
+    const auto stray = std::lower_bound(stray_cycles_.begin(), stray_cycles_.end(), end);
+    if (stray != stray_cycles_.end() && *stray < end + 2) reach("reset_stray");
     for (const ApbDone& done : apb_log_) {
       if (done.op.write && done.done == end) reach("reset_write");
       if (!done.op.write && done.sample == end) reach("reset_read");
@@ -1042,7 +1041,7 @@ void Bench::define_corners() {
   define("sticky_races", stickies);
   define("read_edges", edges);
   define("reset_offsets", numbered("reset_", 0, 40));
-  define("reset_access", {"reset_first_beat", "reset_write", "reset_read", "reset_cut_read"});
+  define("reset_access", {"reset_first_beat", "reset_write", "reset_read", "reset_cut_read", "reset_stray"});
   std::vector<std::string> reads;
   for (uint32_t address : mapped_registers(params_)) reads.push_back("read_" + register_name(params_, address));
   define("register_map", join(reads, {"read_unmapped", "write_unmapped", "write_read_only", "write_strobes"}));

@@ -218,12 +218,12 @@ class Bench {
   void tick();
   void drive_apb(topo::Inputs& in);
   void sample_apb(bool rst_n, const topo::Outputs& expected, const topo::Inputs& in);
-  void monitor(bool rst_n, const topo::Outputs& expected, const topo::Inputs& in);
+  void monitor(bool rst_n, const topo::Outputs& expected);
   void check_rules(const CycleRules& rules, const topo::CycleEvents& events);
   void judge_decision(const topo::Outputs& seen, const topo::Outputs& expected);
   void note_frame(const OpenedFrame& frame);
   void note_refused(const RefusedFrame& frame);
-  void tally_pairs(const std::vector<topo::Object>& slots, const std::vector<topo::Algo>& set);
+  void tally_pairs(const std::vector<topo::Object>& slots);
   void tally_legs(const std::vector<topo::Object>& slots, const std::vector<topo::Algo>& set);
   void tally_windows(const std::vector<topo::Object>& slots, const std::vector<topo::Algo>& set);
   void tally_log();
@@ -277,7 +277,6 @@ class Bench {
   int reported_ = 0;
   bool first_mismatch_shown_ = false;
   bool first_register_shown_ = false;
-  uint64_t expected_decisions_ = 0;
   uint64_t silent_misses_ = 0;
   std::map<Group, uint64_t> known_misses_;
 
@@ -287,7 +286,6 @@ class Bench {
 
   // CAUSES, by cycle, for the race tallies
   std::vector<uint64_t> opened_cycles_, refused_cycles_, stray_cycles_, malformed_cycles_, index_cycles_;
-  std::vector<uint64_t> decision_cycles_;
   std::vector<std::vector<uint64_t>> fired_cycles_;
   std::vector<uint64_t> first_beats_;    // every first beat, in reset as well
   std::vector<uint64_t> commit_cycles_;  // first beats of frames that took a commit

@@ -56,7 +56,7 @@ class Scenario {
 
   // FRAMES
   void stamp(FrameContent& content) {
-    content.bx = bx_;
+    content.bx = chance(0.1) ? uint32_t(rng_() & 0xFFF) : bx_;
     content.evnum = evnum_;
     bx_ = (bx_ + 1) % kOrbitBx;
     evnum_ = (evnum_ + 1) & 0xFFFFFF;
@@ -190,7 +190,8 @@ class Scenario {
   uint32_t unmapped_address() {
     while (true) {
       uint32_t address = uint32_t(rng_() & 0xFFC);
-      if (chance(0.3) && params_.n_algo < topo::reg::kFired / 4)
+      // FIRED and algorithm words of the indices past N_ALGO
+      if (chance(0.3))
         address = chance(0.5) ? topo::reg::kFired + 4u * range(uint32_t(params_.n_algo), 15)
                               : topo::reg::kAlgo + 0x20u * range(uint32_t(params_.n_algo), 8) + 4u * pick(8);
       if (register_name(params_, address).rfind("unmapped", 0) == 0) return address;
@@ -1033,14 +1034,11 @@ void Scenario::reset_run() {
       read_sampled_at(end, random_read_address());
     }
 
-    // A stray beat in some rounds, then a frame opening in the first cycle
-    cursor_ = end;
+    // A frame opening in the first cycle after the reset. In every fourth
+    // round it opens two cycles later, so that the beats of a frame cut by
+    // the reset in those cycles are stray.
+    cursor_ = round % 4 == 3 ? end + 2 : end;
     place(objects_.random_frame());
-    if (round % 4 == 3) {
-      Beat stray;
-      stray.valid = true;
-      bench_.beat(end + 6, stray);
-    }
     cursor_ = std::max(cursor_, end + topo::kSpacing);
     apb_cursor_ = std::max(apb_cursor_, end + 4);
     sync();
