@@ -182,6 +182,8 @@ module zvj_topo_check
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Frames in flight at a reset leave the delay line with it, as they leave
+  // the pipeline, so the checks below hold across a reset.
   localparam int FIRE_DUE = FIRE_LAT - OBJ_LAT;
 
   logic [FIRE_DUE-1:0] event_due_r;
@@ -208,9 +210,8 @@ module zvj_topo_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event |=> !i_event [* (CYCLES - 1)]);
 
   schedule_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first == $past(
-      i_event, OPERAND_LAT - OBJ_LAT
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_first == event_due_r[OPERAND_LAT-OBJ_LAT-1]);
 
   schedule_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first |-> ##(CYCLES-1) i_last);
