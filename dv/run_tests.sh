@@ -30,7 +30,7 @@ run_one() {
   timeout 3600 "build/$binary" "$@" --known-issues "$known" \
     +verilator+rand+reset+2 +verilator+seed+$index >"$log" 2>&1 </dev/null
   status=$?
-  summary=$(grep -hE "events passed|failures$" "$log" | sed 's/^zvj_sim: //' | paste -sd ';' | sed 's/;/, /g')
+  summary=$(grep -hE "events passed|failures$" "$log" | sed -E 's/^zvj(_topo)?_sim: //' | paste -sd ';' | sed 's/;/, /g')
   [[ -n "$summary" ]] || summary="exit status $status, see $log"
 
   if [[ $status -eq 0 ]]; then
