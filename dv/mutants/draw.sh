@@ -55,6 +55,13 @@ for spec in "$@"; do
     file=${file%@*}
   fi
   case $(basename "$file" .sv) in
+    zvj_topo_pair | zvj_topo_tables) test=topo_pair_tb ;;
+    zvj_topo_sched) test=topo_sched_tb ;;
+    zvj_topo_qual) test=topo_legs_small ;;
+    zvj_topo_check) test=topo_windows_small ;;
+    zvj_topo_rx | zvj_topo_out) test=topo_frame_errors_small ;;
+    zvj_topo_regs*) test=topo_registers_small ;;
+    zvj_topo*) test=topo_random_small ;;
     zvj_jet* | zvj_win_info) test=jet_tb ;;
     zvj_sort*) test=sort_tb ;;
     zvj_cordic) test=cordic_tb ;;
@@ -99,9 +106,14 @@ for spec in "$@"; do
       }' | awk -F '\t' -v file="$file" 'NR == FNR { if ($2 == file) taken[$3] = 1; next } !($1 in taken)' "$table" - \
     > "$candidates"
 
-  # DRAW, keeping the table at half control and half data
-  live=$(tail -n +2 "$table" | wc -l)
-  live_control=$(tail -n +2 "$table" | cut -f 4 | grep -c control || true)
+  # DRAW, keeping the rows of each block at half control and half data
+  block=zvj_
+  [[ "$(basename "$file")" != zvj_topo* ]] || block=zvj_topo
+  block_rows=$(tail -n +2 "$table" | awk -F '\t' -v block="$block" '
+    { name = $2; sub(/.*\//, "", name) }
+    index(name, block) == 1 && (block == "zvj_topo" || index(name, "zvj_topo") != 1)')
+  live=$(echo -n "$block_rows" | grep -c . || true)
+  live_control=$(echo -n "$block_rows" | cut -f 4 | grep -c control || true)
   have_control=$(grep -c -P '^\d+\tcontrol\t' "$candidates" || true)
   have_data=$(( $(wc -l < "$candidates") - have_control ))
   want_control=$(( (live + count + 1) / 2 - live_control ))

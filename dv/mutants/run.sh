@@ -12,7 +12,7 @@ work=build/mutants
 mkdir -p "$work"
 # Builds at -O0. Every model file compiles on its own, so the shared cache
 # holds every file a change leaves alone.
-settings="SIM_OPT=-O0 UNIT_OPT=-O0"
+settings="SIM_OPT=-O0 UNIT_OPT=-O0 TOPO_OPT=-O0"
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_BASEDIR=$root/build
 fi
@@ -25,6 +25,14 @@ test_command() {
   case $1 in
     jet_tb | sort_tb | cordic_tb | readout_tb | sums_tb)
       echo "build/$1/$1_small +verilator+rand+reset+2 +seed=1 +test=directed +events=60"
+      ;;
+    topo_pair_tb)
+      echo "build/topo_pair_tb --seed 1 --random 200000"
+      ;;
+    topo_sched_tb | topo_sched_tb_reduced)
+      local size=full
+      [ "$1" = topo_sched_tb ] || size=reduced
+      echo "build/topo_sched_tb/$size/sched_tb +verilator+rand+reset+2 +seed=1 +events=60"
       ;;
     *)
       local line
@@ -132,9 +140,13 @@ run_one() {
   local binary=${command%% *}
 
   # Verilator builds some illegal selects by dropping them, so the mutant
-  # must first elaborate in slang at both grids.
-  if ! (cd "$dir" && slang --quiet -f rtl/zvj.f --top zvj_top \
-      && slang --quiet -DZVJ_N_ETA=16 -DZVJ_N_PHI=24 -f rtl/zvj.f --top zvj_top) > "$dir/build.log" 2>&1; then
+  # must first elaborate in slang at both sizes of its block.
+  local list=rtl/zvj.f top=zvj_top small="-DZVJ_N_ETA=16 -DZVJ_N_PHI=24"
+  if [[ "$(basename "$file")" == zvj_topo* ]]; then
+    list=rtl/zvj_topo.f top=zvj_topo small="-G N_JETS=4 -G N_EGS=2 -G N_TAUS=2 -G N_ALGO=4 -G N_ETA=32"
+  fi
+  if ! (cd "$dir" && slang --quiet -f $list --top $top && slang --quiet $small -f $list --top $top) \
+      > "$dir/build.log" 2>&1; then
     echo "$id NOBUILD $file:$line, slang, see $dir/build.log"
     return
   fi
