@@ -1,6 +1,7 @@
 # A jet slot never passes an isolation leg, whatever its record carries, so
 # the isolation bit of a jet record has no load once the hierarchy is
-# flattened and purged.
+# flattened, the nets of the object records are split to bits and the
+# unused ones are purged.
 gold:
 read_slang -DSYNTHESIS -G N_JETS=4 -G N_EGS=2 -G N_TAUS=2 -G N_ALGO=4 -G N_ETA=32 gold/rtl/zvj_topo_pkg.sv gold/rtl/zvj_topo_tables.sv gold/rtl/zvj_topo_pair.sv gold/rtl/zvj_topo_rx.sv gold/rtl/zvj_topo_regs_read.sv gold/rtl/zvj_topo_regs.sv gold/rtl/zvj_topo_qual.sv gold/rtl/zvj_topo_sched.sv gold/rtl/zvj_topo_check.sv gold/rtl/zvj_topo_out.sv gold/rtl/zvj_topo.sv --top zvj_topo
 prep -top zvj_topo
@@ -10,7 +11,10 @@ read_slang -DSYNTHESIS -G N_JETS=4 -G N_EGS=2 -G N_TAUS=2 -G N_ALGO=4 -G N_ETA=3
 prep -top zvj_topo
 
 equiv:
+memory_map
 opt -purge
+splitnets w:objects w:u_rx.incoming w:u_qual.i_objects w:u_sched.i_objects
+opt_clean -purge
 async2sync
 dffunmap
 equiv_make gold gate equiv
