@@ -191,3 +191,72 @@ RTL is that of 23fe515.
        after the last frame has left ``o_gt``.
      - ``tables_early``, ``tables_early_small``, ``tables_live``,
        ``tables_live_small``
+
+Topological correlator
+----------------------
+
+The plan of zvj_topo was reviewed in the same way, with back-to-back
+frames, the pair schedule, frame errors, settings changes, reset and the
+budgets worked through it. The pair count (378), the engine count (35), the
+schedule cover, the object double buffer and the latency were recomputed
+and hold. The rows below are the faults found and what covers them. Tests
+are named as in ``dv/tests/tests.txt`` and make targets as in the Makefile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Settings that span several registers took effect one write at a
+       time. Algorithm 0 rewritten from two jets above 30 and 20 GeV with a
+       mass above 500 GeV to two e/gamma of 80 to 100 GeV, mass window
+       first, judged the events in between with two jets of 80 to 100 GeV,
+       a menu nobody wrote.
+     - serious
+     - Staging registers and a COMMIT register. A commit sets PENDING, the
+       first frame opened with its first beat in the commit's cycle or
+       later takes the whole staged set, and staging writes are refused
+       while PENDING is set. Each stage that reads settings keeps the copy
+       of the event it holds.
+     - ``topo_commit_race``, ``topo_commit_race_small`` (commits at
+       ``F - 3`` to ``F + 3``, staging writes around the taking frame,
+       locked writes, PENDING reads), ``topo-model-check``, regs and check
+       assertions on the settings handshake
+   * - An out-of-range phi passed the frame checks. Phi 110 against phi 0
+       gave Delta-phi 90 in 7-bit arithmetic, outside the cosine table, and
+       Delta-R squared wrapped to a small value that passed a window.
+     - serious
+     - A present object with an eta index of ``N_ETA`` or more or a phi
+       index of 72 or more makes its frame malformed, with FRAME_ERROR,
+       no algorithm bit and STICKY.INDEX.
+     - ``topo_index_range``, ``topo_index_range_small`` (phi at full size,
+       eta and phi at the reduced size, in every list, in absent and unread
+       entries too)
+   * - A 16-bit table cannot meet the 1 % mass target. cosh(0.087) - 1 =
+       0.0038 rounds with 9 fraction bits to 0.0039, 3 % off.
+     - minor
+     - Tables with 18 fraction bits, the ET product and the table
+       difference normalized to 16-bit mantissas, so both multiplies are
+       16 x 16, and a 16-bit code of a 6-bit exponent and a 10-bit fraction. The widths and the
+       rounding are in the specification.
+     - ``topo-model-check`` (every Delta-eta and Delta-phi at the ET
+       extremes, worst 0.106 %), ``topo-pair-tb`` (engine against the model
+       over every index pair)
+   * - A refused frame's beats were counted both as refused and as stray.
+     - minor
+     - A refused frame spans its first beat and the next four cycles, ended
+       early by a first beat that opens a frame, and its beats are not
+       stray.
+     - ``topo_refused_small`` (every spacing 1 to 10, complete and cut
+       short, refused inside refused, STRAY and REFUSED compared),
+       ``topo_frame_errors_small``
+   * - Proofs at small list sizes never build the engines of distances 12
+       to 14.
+     - minor
+     - The constant schedule is checked at the full size as well as at the
+       reduced and proof sizes, in CI.
+     - ``topo-sched-check`` (12/8/8, 4/2/2 and 2/1/1), the elaboration check
+       of zvj_topo_sched

@@ -1,0 +1,445 @@
+zvj_topo verification notes
+===========================
+
+zvj_topo is checked against one reference model, written from the interface
+specification without the RTL bodies. The model runs
+beside the RTL in the top-level harness and compares every output in every
+cycle. Two units have testbenches of their own: the pair engine, whose
+arithmetic is compared with the model over every index difference, and the
+pair schedule, whose cover of every pair is checked at three sizes. The
+C header is compared with the model's register constants and with the
+register map. ``make topo-test-all`` runs all of it, and ``make ci`` calls
+that target.
+
+Reference model
+---------------
+
+The model of zvj_topo is written from the interface specification alone. It
+has two levels:
+
+* The transaction level computes the pair quantities (``DETA``, ``DPHI``
+  with the wrap at 72, ``DR2`` and the 16-bit mass code), unpacks beats 1
+  to 3 into object slots, reads the header of beat 0, tests the index range
+  and judges a whole frame against one set of settings.
+* The cycle level, class ``Block``, takes the inputs of one cycle and
+  returns the outputs of the same cycle. It covers frame acceptance (opened,
+  refused, stray, malformed of every kind), the decision in cycle
+  ``F + 32``, the APB register file with its wait states and PSLVERR rules,
+  the commit rule with PENDING and the locked staging registers, counters
+  and STICKY with the delays of the update table, CLEAR, saturation and
+  reset.
+
+A frame is judged once, in the cycle of its last beat, with the set it took
+when it opened. Counter increments and STICKY sets are kept in a queue keyed
+by the cycle at whose end they are made, so every delay is exactly the one
+of the update table. At the end of a cycle the due increments are made
+first, then a CLEAR of that cycle zeroes the counters, and a W1C write of
+STICKY is applied before the sets of the same cycle, so a set wins.
+
+``Block::counter(address)`` returns any register word as it is held after
+the last step, which is what a read whose sample cycle is the next step
+returns. ``events()`` flags ``malformed`` and ``index_error`` in the cycle
+of beat ``F + 4``, when the whole frame has been seen, and not together
+with ``opened``.
+
+Mass check
+----------
+
+``topo-model-check`` compares the value that every mass code stands for
+with the double-precision ``M^2`` over every ``DETA`` of 0 to 63 and every
+``DPHI`` of 0 to 36 except (0, 0), and over all pairs of 70 ET codes (4 to
+7, 1023, 65534, 65535, the powers of two with their neighbours and random
+values in between). This gives 11.6 million cases. The worst relative error
+with seed 1 is 0.106 % (ET 37347 x 59727, DETA 2, DPHI 0, code 0xAC08), and
+seeds 2 to 4 give 0.102 % to 0.107 %.
+
+The check also bounds the error for every ET pair. The tables round by at
+most 0.046 % of the difference (DETA 0, DPHI 1), and the code truncates by
+less than 2^-15 per mantissa and 2^-10 in the fraction, which gives a bound
+of 0.150 %, well inside the 1 % target. The truncation itself is checked on
+two million random pairs: the value of a code always lies at or below the
+product of the integer ETs and the table difference, and within 0.104 % of
+it.
+
+The same program checks the model against the specification text without
+the RTL:
+
+* the tables are monotonic, have the end values and widths given, and
+  ``COSH - COS`` is zero only at (0, 0),
+* mass codes never fall when the ET product or the table difference grows,
+  codes follow the double-precision mass apart from ties within 1 %, and
+  the software window bound never exceeds ``m^2``,
+* unpack returns what an independent pack of the frame layout put in, for
+  the default and the reduced sizes, and the index range test only counts
+  present objects that are read,
+* judging gives the same bits with the legs of every algorithm swapped and
+  with the slots in reverse order, and a directed pair fires exactly at its
+  window bounds and for no changed setting,
+* the block gives the decision in ``F + 32``, FRAMES from sample cycle
+  ``F + 2``, MALFORMED and STICKY from ``F + 6``, drops an increment made in
+  the cycle of a CLEAR, applies a commit completing in the cycle of the
+  first beat to that frame and not one completing a cycle later, holds
+  PENDING from ``w + 1`` to ``F_c + 1``, and forgets every frame in reset.
+
+Each check was seen to fail on a changed copy of the model (a counter
+delay, the table rounding, a fraction bit, a field position, a leg order,
+the rank limit, the PENDING window, the decision latency, the phi wrap and
+the refused span).
+
+Pair testbench
+--------------
+
+``topo-pair-tb`` builds zvj_topo_pair with Verilator and drives a new pair
+of operands in every cycle. The result is compared with the model
+``PAIR_LAT`` = 8 cycles later, field by field. The stream contains:
+
+* every (eta_a, eta_b) of 0 to 63,
+* every (phi_a, phi_b) of 0 to 71, so the wrap is taken in both
+  directions,
+* ET codes 0, 1, 2, 4, 5, 0x3FE, 0x3FF, 0x400, 0x7FFF, 0x8000, 0xFFFE,
+  0xFFFF and four random codes on both legs, at every ``DETA`` and ``DPHI``,
+* each of these vectors again with the legs swapped,
+* one million random pairs (``TOPO_PAIR_RANDOM``).
+
+On a mismatch the first case is printed with its operands, the expected and
+the seen fields, and a hint when the result belongs to a neighbouring cycle.
+With seeds 1, 2 and 3 every one of the 2.2 to 3.2 million pairs matched.
+
+Schedule check
+--------------
+
+The schedule testbench (``make topo-sched-check``) drives zvj_topo_sched at
+the full, reduced and proof sizes with a distinct ET per slot that also
+encodes the event, random eta, phi and leg flags, and random values on the
+inputs outside the load cycle. It decodes both slots of every engine in
+every schedule cycle from the ETs and fails unless, for each event, every
+unordered pair appears exactly once, no engine gets one slot twice or a slot
+of another event, eta and phi travel with their ET, the match bits equal the
+leg match of the decoded slots, idle engine cycles carry no match and the
+markers fall on cycles 0 and 10. Events come mostly 11 cycles apart with
+longer gaps now and then, 60 events at each of three seeds.
+
+The schedule is also checked at elaboration. An initial block of
+zvj_topo_sched decodes the operand source of every engine and cycle from
+the tables and wiring the hardware uses and stops with ``$fatal`` unless
+every unordered pair of the slots comes out exactly once.
+
+Header check
+------------
+
+``make topo-regs-header-check`` compiles ``sw/zvj_topo_regs.h`` as C99 and
+in a C++ program that compares every address with the register constants of
+the model and every address, field shift and mask with a table typed in
+from the register map. It checks the mass helper of the header against an
+exact integer evaluation of the rule of section "Mass code" for masses
+``k * 2^-s`` and against a long-double evaluation for decimal masses.
+
+Top-level harness
+-----------------
+
+``zvj_topo_sim`` is a Verilator C++ top of ``zvj_topo`` built from
+``rtl/zvj_topo.f`` with ``--assert``, ``--x-assign unique`` and
+``--x-initial unique``. ``zvj_topo_sim_small`` is the same harness on the
+reduced build (``N_JETS = 4``, ``N_EGS = 2``, ``N_TAUS = 2``, ``N_ALGO = 4``,
+``N_ETA = 32``). The harness reads the sizes from the defines ``TOPO_N_*``,
+which the build sets together with the Verilator parameters, so its
+``topo::Params`` always match the RTL. The targets ``build/zvj_topo_sim``,
+``build/zvj_topo_sim_small`` and ``topo-test`` are in ``dv/topo/sim.mk``.
+
+The sources are in ``dv/topo``:
+
+* ``topo_sim.cpp`` holds the command line and the usage text.
+* ``topo_bench.{h,cpp}`` drive the ports, run the APB master, step the
+  model, apply the frame rules, compare, keep the corner tallies and print
+  the closing report.
+* ``topo_gen.{h,cpp}`` pack and parse frames and contain the two event
+  sources.
+* ``topo_regs.cpp`` holds the register names, our own encoding of the
+  algorithm words from the register table, the settings file reader and the
+  known-issues reader.
+* ``topo_scenarios.cpp`` plans the stimulus of every scenario.
+
+Every cycle the bench builds one set of inputs, drives it into the RTL,
+evaluates, steps ``topo::Block`` on the same inputs and then clocks the RTL.
+Cycles without a planned beat carry ``i_gt_valid`` low with random
+``i_gt_first``, ``i_gt_last`` and data. Idle APB cycles carry random address,
+data and strobes with ``i_psel`` low. Inside a transfer the ignored bits
+(``i_paddr[1:0]``, ``i_pprot`` and the write data of a read) are random but
+held for the whole transfer.
+
+The APB master runs transfers from a queue. Each transfer has an earliest
+setup cycle, and an aimed transfer fails the run if its setup phase is not in
+exactly that cycle, so a tally of a race always describes what was driven. A
+transfer held in reset stays in its access phase and completes after it.
+
+Checks
+~~~~~~
+
+We run these checks in every run, with or without the model:
+
+* Every opened frame gets exactly one decision, exactly 32 cycles after its
+  first beat, in frame order, with BX ID, event number and flags of its
+  header as driven. No decision comes without an opened frame or in reset.
+* ``o_dec_error`` is as our own frame rules give it, and a malformed frame
+  has no algorithm bit.
+* ``o_pready`` is high exactly in the first access cycle of a write and the
+  third of a read outside reset, never outside an access phase and never in
+  reset. ``o_pslverr`` comes only with it. ID and VERSION read their values.
+* The frame rules of the bench (opened, refused, stray) agree with the
+  model's ``events()`` in every cycle, and our parse of beats 1 to 3 agrees
+  with the model's ``unpack``.
+* No assertion of the design fails.
+
+With ``--compare`` the bench also compares every cycle with the model:
+``o_dec_valid``, with it the five decision fields, and ``o_pready``,
+``o_pslverr`` and the read data of every completed read. The first
+mismatching decision is printed with its cycle, the frame's BX ID and event
+number, the field, the expected and the seen value, and the first
+mismatching APB response likewise.
+
+The frame rules are a second implementation of section "Acceptance", written
+in the bench. They decide which frames are owed a decision, so the
+invariants do not depend on the model. A fault planted in them fails the run
+(see below).
+
+The closing report gives the latency histogram from the RTL outputs, the
+statistics line (frames opened, malformed, refused, stray, decisions, fires
+per algorithm, commits taken, APB transfers), the corner groups and the
+summary lines that ``dv/run_tests.sh`` reads. A run fails when any check
+fails, a required corner was not reached, or no decision passed.
+
+Event sources
+-------------
+
+The zvj source fills tower events with zvj's generator at the given pile-up
+(140 by default) on a grid of ``N_ETA`` by 72, runs zvj's ``run_event`` and
+takes the five beats of ``pack_frame``. The isolation limits are set near
+the median isolation of the generator, so both isolation outcomes occur.
+
+The object source builds frames from entries. Lists have random occupancy,
+are sorted by ET in most frames and carry random fields in absent entries.
+The directed scenarios place objects on top of these frames at the
+positions, ETs and indices they aim at.
+
+Scenarios
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - scenario
+     - stimulus
+   * - ``random``
+     - frames of ``--source`` at ``--rate`` with ``--gaps``, 5 % with a
+       framing error, random algorithm sets committed now and then, random
+       reads, CLEAR and STICKY writes
+   * - ``full_rate``
+     - every entry of all three lists present, one frame every 11 cycles
+   * - ``zvj``
+     - zvj events with four algorithms for dijets, e/gamma pairs,
+       back-to-back taus and jet with e/gamma, the rest random
+   * - ``phi_wrap``, ``dphi_36``, ``deta_max``, ``saturated``,
+       ``equal_positions``, ``sparse``
+     - one special pair per frame for the legs of one algorithm, whose
+       windows put the special value at a bound, inside or just outside
+   * - ``windows``
+     - one qualifying pair per frame (the other objects lie below the ET
+       minimum), every algorithm with one bound of one quantity at, one step
+       inside or one step outside the pair's value from the model
+   * - ``legs``
+     - rounds of asymmetric ET minima (30 and 20 GeV), rank limits, eta
+       windows, isolation and ET minima at the objects' ET
+   * - ``frame_errors``
+     - every error kind at every beat in turn, refused frames from first
+       beats inside running past the opened frame or not
+   * - ``index_range``
+     - eta of ``N_ETA`` or more and phi of 72 or more in each list, absent
+       and unread entries with bad indices, indices at the edges
+   * - ``refused``
+     - refused first beats at every spacing 1 to 10, complete and cut short,
+       refused frames inside refused ones, stray beats
+   * - ``commit_race``
+     - commits at ``F - 3`` to ``F + 3``, the enable bit written just before
+       each commit, staging writes and STATUS reads aimed around the frame
+       that takes the commit, refused frames and pauses while it waits
+   * - ``counter_race``
+     - CLEAR and STICKY writes in the cycle of an increment or set, one
+       before and one after, and reads sampled at the update and after it,
+       for every counter and STICKY bit
+   * - ``reset``
+     - resets of 1 to 3 cycles at every offset 0 to 40 after a first beat,
+       with a write completing, a read sampled or a cut read sampled again
+       in the first cycle after it, and a frame opening there
+   * - ``registers``
+     - reads of every register, unmapped reads and writes, writes to
+       read-only registers, staging, COMMIT, CONTROL and STICKY writes with
+       random strobes during traffic
+
+Corner tallies
+--------------
+
+Corners are counted from the stimulus, the bench's frame rules and the
+model (``events()``, ``active()``, ``pair_quantities``, decisions and APB
+responses). A window corner counts only when the pair decides its algorithm
+alone: its legs qualify, the other three windows hold and no other pair
+meets all four. A commit offset counts only for a commit that the model
+accepted. Each group below can be named in ``--require``, and a run prints
+the count of every corner of the groups it aims at.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - corners
+   * - ``all_slots``
+     - all 28 entries present, and so at exactly 11 cycles from the frame
+       before
+   * - ``zvj``
+     - zvj frames, objects in all three read lists, clusters of both
+       isolation outcomes
+   * - ``phi_wrap``, ``dphi_36``, ``deta_max``
+     - a read pair at phi 0 and 71, at ``DPHI`` 36, at ``DETA`` of
+       ``N_ETA - 1``
+   * - ``saturated``
+     - pairs of saturated jets, of saturated clusters and mixed
+   * - ``equal_positions``
+     - equal eta and phi in one list and in two lists
+   * - ``sparse``
+     - no object, one object, each list empty with others filled
+   * - ``windows``
+     - the four quantities at each bound, one step inside and outside (24)
+   * - ``legs``
+     - ET at and one below ET_MIN, eta at and one past each bound, rank
+       ``n - 1`` and ``n``, limit 0, LIST 3, isolation on jets, passing and
+       failing clusters, asymmetric legs firing and not
+   * - ``frame_errors``
+     - valid low at beats 1 to 4, first inside at 1 to 4, last early at 0 to
+       3, last missing
+   * - ``index_range``
+     - phi and (at ``N_ETA`` below 64) eta out of range in each list, an
+       index error alone, bad indices in absent and in unread entries
+   * - ``refused``, ``stray``
+     - refused frames at spacing 1 to 10, complete and short, refused inside
+       refused, stray beats
+   * - ``commit_offsets``, ``commit_cases``, ``staging``
+     - commits at ``F - 3`` to ``F + 3``, the new set deciding the taking
+       frame and the one before otherwise, a refused frame and a pause while
+       it waits, staging writes at ``F_c - 3`` to ``F_c + 3``, locked and just
+       before the commit, PENDING read at ``F_c + 1`` and ``F_c + 2``
+   * - ``clear_races``, ``sticky_races``, ``read_edges``
+     - CLEAR and W1C in the cycle of an update of every counter and bit,
+       reads sampled just after and at the update
+   * - ``reset_offsets``, ``reset_access``
+     - resets at offsets 0 to 40, a frame opening, a write, a read and a cut
+       read in the first cycle after reset, stray beats after it
+   * - ``register_map``
+     - a read of every mapped register, unmapped reads and writes, read-only
+       writes, partial strobes
+   * - ``fires``
+     - every algorithm firing and quiet
+
+Test lines
+----------
+
+All lines run with ``--compare``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - events
+     - drives
+   * - ``topo_full_rate_small``, ``topo_full_rate``
+     - both
+     - 6000, 4000
+     - every entry present at one frame every 11 cycles, latency histogram
+   * - ``topo_zvj_small``, ``topo_zvj``
+     - both
+     - 400
+     - zvj events at pile-up 140
+   * - ``topo_zvj_pileup_small``
+     - small
+     - 300
+     - zvj events at pile-up 200 with gaps
+   * - ``topo_settings_small``
+     - small
+     - 300
+     - zvj events with the settings of ``dv/tests/cases/topo_dijet.txt``
+   * - ``topo_phi_wrap_small``, ``topo_dphi_36_small``,
+       ``topo_equal_positions_small``, ``topo_sparse_small``
+     - small
+     - 400
+     - the pair geometry of their names
+   * - ``topo_deta_max_small``, ``topo_deta_max``
+     - both
+     - 400
+     - ``DETA`` of 31 and of 63
+   * - ``topo_saturated_small``, ``topo_saturated``
+     - both
+     - 400
+     - saturated legs, at full size also at ``DETA`` 63 and ``DPHI`` 36
+   * - ``topo_windows_small``, ``topo_windows``
+     - both
+     - 400, 300
+     - every window at both bounds, 4 and 8 algorithms
+   * - ``topo_legs_small``, ``topo_legs``
+     - both
+     - 400, 300
+     - asymmetric legs and rank limits
+   * - ``topo_frame_errors_small``
+     - small
+     - 450
+     - every frame error kind
+   * - ``topo_index_range_small``, ``topo_index_range``
+     - both
+     - 400, 300
+     - out-of-range indices in every list
+   * - ``topo_refused_small``
+     - small
+     - 400
+     - refused frames at every spacing below 11, stray beats
+   * - ``topo_commit_race_small``, ``topo_commit_race``
+     - both
+     - 800, 600
+     - commits and staging writes around a first beat
+   * - ``topo_counter_race_small``
+     - small
+     - 600
+     - counter CLEAR and STICKY races, counter reads at their updates
+   * - ``topo_reset_small``, ``topo_reset``
+     - both
+     - 600, 500
+     - resets in mid-frame and mid-pipeline, access and first beat after
+   * - ``topo_registers_small``, ``topo_registers``
+     - both
+     - 600, 400
+     - random register traffic
+   * - ``topo_random_small``, ``topo_random``
+     - both
+     - 1000
+     - random frames, faults, gaps and register traffic
+
+Checks that fail
+----------------
+
+We planted four faults in scratch copies, never committed, and each run
+failed at its first mismatch:
+
+* The mass fraction bits of the model swapped between ``r = 1`` and
+  ``r = 0``: ``windows`` fails on ``o_dec_algo``.
+* FRAMES counted with a delay of 3 in the model: ``counter_race`` fails on
+  the read data of FRAMES.
+* A commit completing in the cycle of a first beat applied to the next frame
+  in the model: ``commit_race`` fails on ``o_pslverr`` of a staging write and
+  on ``o_dec_algo``.
+* The bench's frame rules opening a frame 10 cycles after the last one:
+  ``refused`` fails on the rule check and on the latency.
+
+Not covered
+-----------
+
+* Counters at 0xFFFFFFFF cannot be reached in these runs, so counter
+  saturation is not driven.
+* At the default size an eta index cannot reach ``N_ETA`` (64) in a 6-bit
+  field, so eta out of range is driven only on the reduced build.
