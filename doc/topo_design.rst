@@ -20,9 +20,9 @@ copy of the event it holds.
    APB4 <--> zvj_topo_regs --(active set)--> zvj_topo_qual --> zvj_topo_sched |
                   ^                               |              | operands   |
                   |                               |              v            |
-                  |                               |      35 x zvj_topo_pair   |
-                  |                               v              v            |
-                  |                          zvj_topo_check (windows, OR)     |
+                  |                               |     35 x zvj_topo_slice   |
+                  |                               v              v hits       |
+                  |                          zvj_topo_check (settings, OR)    |
                   |                                      | fire bits          |
                   |                                      v                    |
                   +------------ decision --------- zvj_topo_out <-------------+
@@ -230,12 +230,13 @@ Correlator core
 
 The core takes the object array of one event and judges every pair of it
 against every algorithm in eleven schedule cycles, one bunch crossing at
-440 MHz. It has three units. zvj_topo_qual turns the objects and the active
+440 MHz. It has four units. zvj_topo_qual turns the objects and the active
 set into two leg flags per slot and algorithm. zvj_topo_sched feeds the pair
 engines with the operands of the constant pair schedule and with one leg
-match bit per algorithm. zvj_topo_check compares the pair results with the
-windows of the event and ORs the hits over the engines and the eleven
-cycles. The engines (zvj_topo_pair) are placed in the top, one per column of
+match bit per algorithm. Each zvj_topo_slice holds one pair engine
+(zvj_topo_pair) and compares its results with the windows of the event.
+zvj_topo_check holds the window settings and ORs the hits over the engines
+and the eleven cycles. The slices are placed in the top, one per column of
 the schedule.
 
 Events overlap in the core. The schedule of the next event may start while
@@ -246,11 +247,11 @@ settings holds its own copy, loaded when the event enters that stage.
 
    rx objects ---+--------------------------+
                  v                          v
-   regs active -> qual --(leg flags)--> sched --(operands)--> E x pair --+
-        |                                 |                              |
-        |                                 +--(match, markers)-----+      |
-        |                                                         v      v
-        +---------------------------------------------------> check (windows, OR) --> out
+   regs active -> qual --(leg flags)--> sched --(operands, match)--> E x slice
+        |                                 |                          ^    |
+        |                                 |                  windows |    | hits
+        |                                 +--(markers)-------+       |    v
+        +--------------------------------------------------> check (settings, OR) --> out
 
 Sizes
 ~~~~~
@@ -429,11 +430,42 @@ travels with the pair, not the flags.
 Window checks and settings
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-zvj_topo_check delays the match bits and the schedule markers by
-``PAIR_LAT`` so that they meet the pair results. For every engine and
-algorithm it forms a hit when the match bit is set, the algorithm is enabled
-and DETA, DPHI, DR2 and MASS all lie within their windows, bounds included.
-The hits are registered.
+The window checks are split by engine, so that one engine and its compares
+can be laid out as a unit. zvj_topo_slice takes the operands and the match
+bits of one engine, delays the match bits by ``PAIR_LAT`` in step with its
+pair engine, and forms a hit for every algorithm when the match bit is set,
+the algorithm is enabled and DETA, DPHI, DR2 and MASS all lie within their
+windows, bounds included. The hits are registered in the slice, so
+``o_hit`` comes ``PAIR_LAT + 1`` cycles after the operands. The slice has no
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_et_a``, ``i_eta_a``, ``i_phi_a``, ``i_et_b``, ``i_eta_b``, ``i_phi_b``
+     - in
+     - field
+     - sched operands of the engine
+   * - ``i_match``
+     - in
+     - N_ALGO
+     - sched match bits, with the operands
+   * - ``i_limits``
+     - in
+     - N_ALGO limits_t
+     - compare copy of the windows and enable bits
+   * - ``o_hit``
+     - out
+     - N_ALGO
+     - registered hits, ``PAIR_LAT + 1`` after the operands
+
+zvj_topo_check holds the settings of the compares and drives the same
+compare copy to every slice. It delays the schedule markers so that they
+meet the hits.
 
 The windows and the enable bit of an event are copied twice.
 
@@ -476,16 +508,17 @@ The windows and the enable bit of an event are copied twice.
 At the frame spacing of 11 the event copy is read by the compare copy, and
 the compare copy by the last compare, in the last cycle before each is
 overwritten. Both copies are therefore needed, and the compare copy cannot
-be loaded later than ``F + 15``. The assertions of the check unit hold the compare copy stable through the
-eleven result cycles and check that ``o_event`` never comes twice within 11
-cycles.
+be loaded later than ``F + 15``. The assertions of the check unit hold the
+compare copy stable through the eleven result cycles and check that
+``o_event`` never comes twice within 11 cycles. The slice asserts that a
+hit never comes without its match bit.
 
 OR tree
 ~~~~~~~
 
-The hits are ORed over the engines in ``OR_LEVELS`` registered levels of
-equal fan-in, one word per algorithm at the last level. ``OR_LEVELS`` is
-what the latency budget leaves, 3, and the fan-in is the smallest that
+The registered hits of the slices are ORed over the engines in
+``OR_LEVELS`` registered levels of equal fan-in, one word per algorithm at
+the last level. ``OR_LEVELS`` is what the latency budget leaves, 3, and the fan-in is the smallest that
 reaches one word, 4 at full size (35, 9, 3, 1 words) and 2 at the reduced
 size. The last stage ORs the word into an accumulator that is cleared by
 the marker of schedule cycle 0, and on the marker of cycle 10 the final
@@ -511,14 +544,14 @@ gets its bits like any other, and zvj_topo_out zeroes them.
      - in
      - 1
      - sched markers
-   * - ``i_match``
+   * - ``i_hit``
      - in
      - E x N_ALGO
-     - sched match bits, with the operands
-   * - ``i_pair``
-     - in
-     - E pair_t
-     - engine results, ``PAIR_LAT`` after the operands
+     - slice hits, ``PAIR_LAT + 1`` after the operands
+   * - ``o_limits``
+     - out
+     - N_ALGO limits_t
+     - compare copy, to every slice
    * - ``o_fire_valid``
      - out
      - 1
@@ -556,7 +589,7 @@ size. Only the fan-in of the OR tree changes with ``E``.
      - check
      - compare copy of the windows
    * - ``F + 16 + c``
-     - check
+     - slice
      - window compares of the results
    * - ``F + 17 + c`` to ``F + 19 + c``
      - check
@@ -576,9 +609,13 @@ Timing and size
 
 Every stage starts and ends at a flop. The longest core paths are the leg
 compares in qual (a 16-bit and two 6-bit magnitude compares and an AND) and
-the window compares in check (two 16-bit, two 13-bit and four 6-bit compares
-and a 10-input AND). Each compare-copy bit drives 35 engines' compares, which
-synthesis must buffer. The fed operand muxes are at most 2:1 at full size.
+the window compares in the slices (two 16-bit, two 13-bit and four 6-bit
+compares and a 10-input AND). Each compare-copy bit drives the compares of
+all 35 slices from one flop in check, which synthesis must buffer. The fed
+operand muxes are at most 2:1 at full size.
+
+For layout every slice is a unit of its own, as are rx, qual, sched, regs
+and out. check is laid out with the glue of the top.
 
 Flop counts at full size from yosys after ``proc; opt``:
 
@@ -594,9 +631,12 @@ Flop counts at full size from yosys after ``proc; opt``:
    * - zvj_topo_sched
      - 4,843
      - base and rotating copies (2 x 1,260), engine inputs (35 x 66)
+   * - zvj_topo_slice
+     - 72
+     - match delay (8 x 8), hits (8), without its pair engine
    * - zvj_topo_check
-     - 3,993
-     - match delay (8 x 35 x 8), two window copies (2 x 664), hits
+     - 1,473
+     - two window copies (2 x 664), markers, OR levels and accumulator
 
 Pair engine
 -----------

@@ -1,6 +1,7 @@
 rtl/zvj_topo_pkg.sv
 rtl/zvj_topo_tables.sv
 rtl/zvj_topo_pair.sv
+rtl/zvj_topo_slice.sv
 rtl/zvj_topo_rx.sv
 rtl/zvj_topo_regs_read.sv
 rtl/zvj_topo_regs.sv

@@ -174,23 +174,28 @@ module zvj_topo
       .o_match  (match)
   );
 
-  // PAIR ENGINES
-  pair_t [N_ENGINES-1:0] pairs;
+  // PAIR ENGINES AND WINDOW CHECKS
+  limits_t [   N_ALGO-1:0]             limits;
+  logic    [N_ENGINES-1:0][N_ALGO-1:0] hits;
 
   for (genvar engine = 0; engine < N_ENGINES; engine++) begin : g_engine
-    zvj_topo_pair u_pair (
-        .i_clk  (i_clk),
-        .i_et_a (et_a[engine]),
-        .i_eta_a(eta_a[engine]),
-        .i_phi_a(phi_a[engine]),
-        .i_et_b (et_b[engine]),
-        .i_eta_b(eta_b[engine]),
-        .i_phi_b(phi_b[engine]),
-        .o_pair (pairs[engine])
+    zvj_topo_slice #(
+        .N_ALGO(N_ALGO)
+    ) u_slice (
+        .i_clk   (i_clk),
+        .i_et_a  (et_a[engine]),
+        .i_eta_a (eta_a[engine]),
+        .i_phi_a (phi_a[engine]),
+        .i_et_b  (et_b[engine]),
+        .i_eta_b (eta_b[engine]),
+        .i_phi_b (phi_b[engine]),
+        .i_match (match[engine]),
+        .i_limits(limits),
+        .o_hit   (hits[engine])
     );
   end
 
-  // WINDOW CHECKS
+  // OR TREE
   logic              fire_valid;
   logic [N_ALGO-1:0] fire;
 
@@ -204,8 +209,8 @@ module zvj_topo
       .i_active    (active),
       .i_first     (schedule_first),
       .i_last      (schedule_last),
-      .i_match     (match),
-      .i_pair      (pairs),
+      .i_hit       (hits),
+      .o_limits    (limits),
       .o_fire_valid(fire_valid),
       .o_fire      (fire)
   );

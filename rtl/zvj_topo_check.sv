@@ -1,4 +1,4 @@
-// Window checks of the pair results and the event OR of every algorithm.
+// Window settings, OR tree of the engine hits and the event OR of every algorithm.
 
 module zvj_topo_check
   import zvj_topo_pkg::*;
@@ -6,19 +6,19 @@ module zvj_topo_check
     parameter int N_ENGINES = 35,
     parameter int N_ALGO = 8
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic                              i_event,       // object array of a frame
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_event,       // object array of a frame
     /* verilator lint_off UNUSEDSIGNAL */
     // The legs are taken by zvj_topo_qual.
-    input  algo_t [   N_ALGO-1:0]             i_active,
+    input  algo_t   [   N_ALGO-1:0]             i_active,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                              i_first,       // operands of schedule cycle 0
-    input  logic                              i_last,
-    input  logic  [N_ENGINES-1:0][N_ALGO-1:0] i_match,       // with the operands
-    input  pair_t [N_ENGINES-1:0]             i_pair,        // PAIR_LAT after the operands
-    output logic                              o_fire_valid,
-    output logic  [   N_ALGO-1:0]             o_fire
+    input  logic                                i_first,       // operands of schedule cycle 0
+    input  logic                                i_last,
+    input  logic    [N_ENGINES-1:0][N_ALGO-1:0] i_hit,         // PAIR_LAT + 1 after the operands
+    output limits_t [   N_ALGO-1:0]             o_limits,      // compare copy, to the slices
+    output logic                                o_fire_valid,
+    output logic    [   N_ALGO-1:0]             o_fire
 );
 
   // PIPELINE SHAPE
@@ -30,7 +30,7 @@ module zvj_topo_check
   localparam int OR_LEVELS = FIRE_LAT - OPERAND_LAT - PAIR_LAT - (CYCLES - 1) - 2;
   localparam int MARK_DEPTH = PAIR_LAT + OR_LEVELS + 1;
   localparam int LOAD_MARK = PAIR_LAT - 2;  // compare copy loaded, cycle before the results
-  localparam int RESULT_MARK = PAIR_LAT - 1;
+  localparam int RESULT_MARK = PAIR_LAT - 1;  // first results compared in the slices
   localparam int ACC_MARK = MARK_DEPTH - 1;
 
   function automatic int power(int base, int exponent);
@@ -59,11 +59,6 @@ module zvj_topo_check
   // still that of the event. The compare copy is taken from it in the cycle
   // before the first pair results, so it holds through the eleven result
   // cycles while the event copy already takes the next event.
-  typedef struct packed {
-    windows_t windows;
-    logic     enable;
-  } limits_t;
-
   limits_t [N_ALGO-1:0] event_set_r;
   limits_t [N_ALGO-1:0] compare_set_r;
 
@@ -80,6 +75,8 @@ module zvj_topo_check
     end
   end
 
+  assign o_limits = compare_set_r;
+
   // SCHEDULE MARKERS
   // first_r[k] and last_r[k] are high OPERAND_LAT + 1 + k cycles after the
   // first beat for schedule cycles 0 and CYCLES - 1.
@@ -93,46 +90,16 @@ module zvj_topo_check
     end
   end
 
-  // LEG MATCH DELAY
-  logic [PAIR_LAT-1:0][N_ENGINES-1:0][N_ALGO-1:0] match_r;
-
-  always_ff @(posedge i_clk) begin
-    match_r[0] <= i_match;
-    for (int stage = 1; stage < PAIR_LAT; stage++) match_r[stage] <= match_r[stage-1];
-  end
-
-  // WINDOWS
-  function automatic logic in_windows(pair_t pair, windows_t windows);
-    return pair.deta >= windows.deta_min && pair.deta <= windows.deta_max &&
-        pair.dphi >= windows.dphi_min && pair.dphi <= windows.dphi_max &&
-        pair.dr2 >= windows.dr2_min && pair.dr2 <= windows.dr2_max &&
-        pair.mass >= windows.mass_min && pair.mass <= windows.mass_max;
-  endfunction
-
-  logic [N_ENGINES-1:0][N_ALGO-1:0] hit;
-  logic [N_ENGINES-1:0][N_ALGO-1:0] hit_r;
-
-  for (genvar engine = 0; engine < N_ENGINES; engine++) begin : g_engine
-    for (genvar algo = 0; algo < N_ALGO; algo++) begin : g_algo
-      assign hit[engine][algo] = match_r[RESULT_MARK][engine][algo] &&
-          compare_set_r[algo].enable && in_windows(
-          i_pair[engine], compare_set_r[algo].windows
-      );
-    end
-  end
-
-  always_ff @(posedge i_clk) hit_r <= hit;
-
   // OR TREE
-  // One register per level, FAN engines into one, so that the last level
-  // holds a single word.
+  // The hits come registered from the slices. One register per level, FAN
+  // engines into one, so that the last level holds a single word.
   for (genvar level = 0; level <= OR_LEVELS; level++) begin : g_level
     localparam int COUNT = count_at(level);
 
     logic [COUNT-1:0][N_ALGO-1:0] node;
 
     if (level == 0) begin : g_hits
-      assign node = hit_r;
+      assign node = i_hit;
     end else begin : g_or
       localparam int PREV_COUNT = count_at(level - 1);
 

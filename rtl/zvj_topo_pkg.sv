@@ -112,4 +112,10 @@ package zvj_topo_pkg;
     logic [DETA_W-1:0] deta;
   } pair_t;
 
+  // WINDOW LIMITS
+  typedef struct packed {
+    windows_t windows;
+    logic     enable;
+  } limits_t;
+
 endpackage

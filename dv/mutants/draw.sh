@@ -58,7 +58,7 @@ for spec in "$@"; do
     zvj_topo_pair | zvj_topo_tables) test=topo_pair_tb ;;
     zvj_topo_sched) test=topo_sched_tb ;;
     zvj_topo_qual) test=topo_legs_small ;;
-    zvj_topo_check) test=topo_windows_small ;;
+    zvj_topo_check | zvj_topo_slice) test=topo_windows_small ;;
     zvj_topo_rx | zvj_topo_out) test=topo_frame_errors_small ;;
     zvj_topo_regs*) test=topo_registers_small ;;
     zvj_topo*) test=topo_random_small ;;
