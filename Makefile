@@ -87,7 +87,8 @@ topo-test-all: topo-checks
 mutants:
 	bash dv/mutants/run.sh
 
-# SYNTHESIS (full size) AND LAYOUT (units at 16 x 24), outside CI
+# SYNTHESIS (full size) AND LAYOUT (zvj units at 16 x 24, zvj_topo units at
+# full size), outside CI
 # RUN names lines of syn/pnr_runs.txt; without it every run is made or reported.
 synth:
 	bash syn/synth.sh

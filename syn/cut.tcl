@@ -6,9 +6,15 @@
 set top $::env(DESIGN_NAME)
 set cut_cells {}
 set drop_wiring 0
+set merge_fanout [expr {"fanout" in $::env(ZVJ_CUT)}]
+set sources {}
+set copies {}
 foreach module $::env(ZVJ_CUT) {
   if {$module eq "wiring"} {
     set drop_wiring 1
+    continue
+  }
+  if {$module eq "fanout"} {
     continue
   }
   set cells [tee -q -s result.string select -list "$top/t:$module" "$top/t:$module\$*"]
@@ -23,6 +29,25 @@ foreach module $::env(ZVJ_CUT) {
     yosys rename $cell $name
     yosys cd ..
 
+    # Connections as written, so that equal text is the same signal
+    set lines {}
+    if {$merge_fanout} {
+      set lines [split [tee -q -s result.string dump "$top/$name"] "\n"]
+    }
+    foreach line $lines {
+      if {![regexp {^\s*connect \\(\S+) (.+)$} $line -> port signal]} {
+        continue
+      }
+      if {$port in {i_clk i_rst_n} || [regexp {^[0-9]} $signal]} {
+        continue
+      }
+      if {[dict exists $sources $signal]} {
+        lappend copies ${name}_$port
+      } else {
+        dict set sources $signal ${name}_$port
+      }
+    }
+
     expose -evert -sep _ "$top/$name"
     foreach port {i_clk i_rst_n} {
       if {[tee -q -s result.string select -list "$top/w:${name}_$port"] ne ""} {
@@ -33,6 +58,22 @@ foreach module $::env(ZVJ_CUT) {
   }
 }
 puts "ZVJ_CUT: [join $cut_cells {, }]"
+
+# FANOUT
+# "fanout" in the cut list gives a signal that feeds several cut instances a
+# single output port. The copies to the other instances are wires of the
+# parent, and 35 copies of a wide bus would not fit on any die edge.
+if {$merge_fanout} {
+  set merged 0
+  foreach port $copies {
+    if {[tee -q -s result.string select -list "$top/o:$port"] ne ""} {
+      delete -port "$top/w:$port"
+      incr merged
+    }
+  }
+  opt_clean $top
+  puts "ZVJ_CUT: fanout left out with $merged output ports"
+}
 
 # WIRING
 # "wiring" in the cut list also removes every connection without a cell at

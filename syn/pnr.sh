@@ -39,6 +39,7 @@ for run in "${runs[@]}"; do
       ZVJ_GRID="$grid" \
       ZVJ_PARAMS="$params" \
       ZVJ_CUT="$cut" \
+      ZVJ_FILELIST="$filelist" \
       CORE_UTILIZATION="$util" \
       NUM_CORES="${ZVJ_PNR_CORES:-$(nproc)}" \
       "$target" >"$build/make.log" 2>&1

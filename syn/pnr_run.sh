@@ -1,6 +1,7 @@
 # Sourced by syn/pnr.sh and syn/synth.sh. read_run NAME sets top, grid, util,
 # cut (module names separated by spaces) and params from that line of
-# syn/pnr_runs.txt, and fails on a name that is not there.
+# syn/pnr_runs.txt, and fails on a name that is not there. filelist is
+# rtl/zvj_topo.f for zvj_topo and its units and rtl/zvj.f for every other top.
 read_run() {
   local line
   line=$(sed -e 's/#.*//' "$repo/syn/pnr_runs.txt" | awk -v r="$1" '$1 == r')
@@ -12,4 +13,6 @@ read_run() {
   [ "$cut" != - ] || cut=""
   cut=${cut//,/ }
   params=${params:-}
+  filelist=rtl/zvj.f
+  [[ "$top" != zvj_topo* ]] || filelist=rtl/zvj_topo.f
 }

@@ -15,7 +15,7 @@ variant=${ZVJ_SYNTH_VARIANT:-$top}
 if [ -n "${ZVJ_RUN:-}" ]; then
   source "$repo/syn/pnr_run.sh"
   read_run "$ZVJ_RUN"
-  export ZVJ_GRID=$grid ZVJ_CUT=$cut ZVJ_PARAMS=$params
+  export ZVJ_GRID=$grid ZVJ_CUT=$cut ZVJ_PARAMS=$params ZVJ_FILELIST=${ZVJ_FILELIST:-$filelist}
   variant=${ZVJ_SYNTH_VARIANT:-$ZVJ_RUN}
 fi
 flow=${FLOW_HOME:-/opt/orfs/flow}
