@@ -72,10 +72,15 @@ $(COV_DIR)/readout_tb_small: $(COV_DEPS) $(COV_UNIT_DEPS)
 
 # RUNS AND REPORT
 
-# The report is printed even when a run fails, and either failure fails the target.
+# The report is printed even when a run fails, and either failure fails the
+# target. zvj_topo follows with its own runs and report (topo_coverage.mk),
+# after the zvj runs so that no more than two jobs share the machine.
 coverage: $(COV_BINS)
 	@status=0; \
 	export COV_DIR=$(COV_DIR) COV_TIMEOUT=$(COV_TIMEOUT); \
 	bash $(COV_SRC)/run.sh $(COV_GRIDS) || status=1; \
 	bash $(COV_SRC)/report.sh || status=1; \
+	$(MAKE) --no-print-directory topo-coverage || status=1; \
 	exit $$status
+
+include $(COV_SRC)/topo_coverage.mk

@@ -4,12 +4,15 @@ cd "$(dirname "$0")/../.."
 
 out=${COV_DIR:-build/coverage}
 limit=${COV_LIMIT:-90}
+filelist=${COV_FILELIST:-rtl/zvj.f}
+exclusions=${COV_EXCLUSIONS:-dv/coverage/exclusions.txt}
+points=${COV_POINTS:-dv/coverage/cover_points.txt}
 
 # INPUTS
 for tool in verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: missing tool $tool"; exit 1; }
 done
-for file in "$out/runs.txt" dv/coverage/exclusions.txt dv/coverage/cover_points.txt rtl/zvj.f; do
+for file in "$out/runs.txt" "$exclusions" "$points" "$filelist"; do
   [[ -s $file ]] || { echo "coverage: missing or empty $file"; exit 1; }
 done
 
@@ -27,10 +30,13 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
   >>"$out/merge.log" 2>&1 || { echo "coverage: annotation failed"; exit 1; }
 
 # REPORT
-python3 - "$out" "$limit" <<'EOF' | tee "$out/report.txt"
-import collections, re, sys
+python3 - "$out" "$limit" "$filelist" "$exclusions" "$points" <<'EOF' | tee "$out/report.txt"
+import collections, os, re, sys
 
 out, limit = sys.argv[1], float(sys.argv[2])
+filelist, exclusions, points_file = sys.argv[3:6]
+exclusions_name = os.path.basename(exclusions)
+points_name = os.path.basename(points_file)
 errors = []
 branch_kinds = {"if", "elsif", "else", "case"}
 
@@ -46,10 +52,12 @@ def lines_of(spec):
 
 # RTL files, in file list order
 rtl = []
-for line in open("rtl/zvj.f"):
+for line in open(filelist):
     line = line.split("#")[0].split("//")[0].strip()
     if line.endswith(".sv"):
         rtl.append(line)
+if not rtl:
+    errors.append(f"{filelist} names no RTL file")
 
 # Points are summed over instances, so a line is hit when any instance runs it.
 points = collections.defaultdict(int)
@@ -69,7 +77,7 @@ for line in open(f"{out}/merged.dat"):
 # EXCLUSIONS: file, line or range, kind (line, branch, all or empty), reason
 excluded = []
 empty = {}
-for number, line in enumerate(open("dv/coverage/exclusions.txt"), 1):
+for number, line in enumerate(open(exclusions), 1):
     text = line.strip()
     if not text or text.startswith("#"):
         continue
@@ -77,7 +85,7 @@ for number, line in enumerate(open("dv/coverage/exclusions.txt"), 1):
     match = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1]) if len(parts) > 1 else None
     if len(parts) < 4 or parts[0] not in rtl or not match \
             or parts[2] not in ("line", "branch", "all", "empty"):
-        errors.append(f"exclusions.txt:{number}: not understood: {text}")
+        errors.append(f"{exclusions_name}:{number}: not understood: {text}")
         continue
     if parts[2] == "empty":
         empty[parts[0]] = number
@@ -114,7 +122,7 @@ for (file, line, _, kind, what, spec), count in sorted(points.items()):
 
 for entry in excluded:
     if entry[5] == 0:
-        errors.append(f"exclusions.txt:{entry[6]}: matches no coverage point")
+        errors.append(f"{exclusions_name}:{entry[6]}: matches no coverage point")
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
@@ -138,7 +146,7 @@ for file in rtl:
     if not state and file not in empty:
         errors.append(f"{file}: no coverage points in the data")
     if state and file in empty:
-        errors.append(f"exclusions.txt:{empty[file]}: {file} has coverage points")
+        errors.append(f"{exclusions_name}:{empty[file]}: {file} has coverage points")
     hit = sum(state.values())
     b_hit, b_total = branches[file]
     line_total[0] += hit
@@ -163,13 +171,13 @@ print(f"\nexclusions applied: {len(excluded) + len(empty)}, uncovered lines and 
 # COVER POINTS
 print(f"\n{'cover point':36} {'hits':>10}")
 planned = []
-for number, line in enumerate(open("dv/coverage/cover_points.txt"), 1):
+for number, line in enumerate(open(points_file), 1):
     text = line.strip()
     if not text or text.startswith("#"):
         continue
     parts = text.split(None, 1)
     if len(parts) < 2 or not parts[0].startswith("cp_"):
-        errors.append(f"cover_points.txt:{number}: not understood: {text}")
+        errors.append(f"{points_name}:{number}: not understood: {text}")
         continue
     planned.append(parts[0])
     if parts[0] not in user:
@@ -181,7 +189,7 @@ for number, line in enumerate(open("dv/coverage/cover_points.txt"), 1):
         errors.append(f"cover point {parts[0]} never hit")
 for name in sorted(set(user) - set(planned)):
     if name.startswith("cp_"):
-        errors.append(f"cover point {name} is not in cover_points.txt")
+        errors.append(f"cover point {name} is not in {points_name}")
 
 # VERDICT
 if line_pct < limit:

@@ -42,7 +42,7 @@ while read -r name binary args; do
   case $binary in
     zvj_sim_small) grid=small ;;
     zvj_sim) grid=full ;;
-    zvj_topo_sim | zvj_topo_sim_small) continue ;;  # another block, run by make topo-test
+    zvj_topo_sim | zvj_topo_sim_small) continue ;;  # another block, measured by topo_run.sh
     *)
       echo "unknown binary $binary for $name"
       echo "$name 127 -" >>"$out/runs.txt"
