@@ -67,6 +67,7 @@ include dv/topo/model.mk
 include dv/topo/regs.mk
 include dv/topo/sched.mk
 include dv/topo/sim.mk
+include dv/gatesim/topo.mk
 
 test: $(BUILD)/zvj_sim $(BUILD)/zvj_sim_small unit-test model-check regs-header-check \
   $(BUILD)/zvj_topo_sim $(BUILD)/zvj_topo_sim_small topo-checks

@@ -3,10 +3,18 @@ set -euo pipefail
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 out=${1:-$repo/build/gatesim/zvj_top_small.v}
-work=$repo/build/gatesim/flow
+work=$(dirname "$out")/flow
 src=$work/src
 flow=${FLOW_HOME:-/opt/orfs/flow}
-variant=gatesim_small
+
+# Another top is synthesized with its own file list, parameters and name,
+# beside its netlist, so two runs never share a snapshot.
+top=${ZVJ_GATESIM_TOP:-zvj_top}
+filelist=${ZVJ_FILELIST:-rtl/zvj.f}
+params=${ZVJ_PARAMS:-}
+grid=${ZVJ_GRID:-small}
+variant=${ZVJ_GATESIM_VARIANT:-gatesim_small}
+label=${ZVJ_GATESIM_LABEL:-16 x 24}
 results=$work/results/asap7/zvj/$variant
 
 # yosys abc hangs with a long TMPDIR or with TERM unset
@@ -26,9 +34,11 @@ make -f "$flow/Makefile" \
   FLOW_HOME="$flow" \
   DESIGN_CONFIG="$src/syn/config.mk" \
   WORK_HOME="$work" \
-  DESIGN_NAME=zvj_top \
+  DESIGN_NAME="$top" \
   FLOW_VARIANT="$variant" \
-  ZVJ_GRID=small \
+  ZVJ_FILELIST="$filelist" \
+  ZVJ_PARAMS="$params" \
+  ZVJ_GRID="$grid" \
   NUM_CORES=2 \
   "$results/1_2_yosys.v" >"$work/make.log" 2>&1 || {
   tail -n 30 "$work/make.log" >&2
@@ -40,5 +50,6 @@ cp "$results/1_2_yosys.v" "$out"
 # CELL COUNT
 stat=$work/reports/asap7/zvj/$variant/synth_stat.txt
 cells=$(awk '/=== design hierarchy ===/ { top = 1 } top && / cells$/ { print $1; exit }' "$stat")
-macros=$(grep -c '^ *fakeram7_[0-9x]* ' "$out")
-echo "zvj_top 16 x 24: $cells cells, of them $macros RAM macros"
+test -n "$cells"
+macros=$(grep -c '^ *fakeram7_[0-9x]* ' "$out" || true)
+echo "$top $label: $cells cells, of them $macros RAM macros"
