@@ -3,6 +3,8 @@
 
 include $(SPLIT)/blocks.mk
 
+TOP ?= zvj_top
+
 # Cell models warn about timing checks and port widths, so warnings are not
 # fatal. Functions are split small, because the C++ compiler slows down far
 # more than linearly on long functions.
@@ -31,11 +33,11 @@ endef
 $(foreach block,$(GATESIM_BLOCKS),$(eval $(call block_rule,$(block))))
 
 # TOP
-# The harness with zvj_top, linked with every block library. A parent comes
+# The harness with the top, linked with every block library. A parent comes
 # before its children in the link.
 $(TARGET): $(foreach block,$(GATESIM_BLOCKS),$(call library,$(block)))
-	rm -rf $(OUT)/zvj_top
-	$(VERILATOR) $(VFLAGS) --exe --build -j 2 --top-module zvj_top --Mdir $(OUT)/zvj_top \
-		-CFLAGS "$(TOP_CFLAGS)" -o $(TARGET) -y $(SPLIT) $(call wrappers,zvj_top) \
-		$(CELLS) $(SPLIT)/zvj_top.v $(TOP_SOURCES) \
+	rm -rf $(OUT)/$(TOP)
+	$(VERILATOR) $(VFLAGS) --exe --build -j 2 --top-module $(TOP) --Mdir $(OUT)/$(TOP) \
+		-CFLAGS "$(TOP_CFLAGS)" -o $(TARGET) -y $(SPLIT) $(call wrappers,$(TOP)) \
+		$(CELLS) $(SPLIT)/$(TOP).v $(TOP_SOURCES) \
 		$(foreach block,$(GATESIM_LINK_ORDER),$(call library,$(block)))

@@ -103,7 +103,7 @@ $(GATESIM)/zvj_sim_gate: $(GATESIM_SPLIT)/blocks.mk dv/gatesim/blocks.mk $(GATES
 	rm -rf $(GATESIM)/obj_sim
 	$(GATESIM_TIME) $(GATESIM)/verilate.time \
 		$(MAKE) --no-print-directory -j 2 -f dv/gatesim/blocks.mk \
-		SPLIT=$(abspath $(GATESIM_SPLIT)) OUT=$(abspath $(GATESIM)/obj_sim) VERILATOR=$(SIM_VERILATOR) \
+		TOP=zvj_top SPLIT=$(abspath $(GATESIM_SPLIT)) OUT=$(abspath $(GATESIM)/obj_sim) VERILATOR=$(SIM_VERILATOR) \
 		CELLS="$(abspath $(GATESIM_VL_CELLS) $(GATESIM_MACROS))" \
 		TOP_CFLAGS="$(SIM_CFLAGS) $(addprefix -D,$(SIM_SMALL_GRID))" \
 		TOP_SOURCES="$(abspath $(SIM_TB_SRCS) $(SIM_MODEL_SRCS))" TARGET=$(abspath $@)

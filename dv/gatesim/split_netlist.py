@@ -114,8 +114,8 @@ def main():
         handle.write(f"GATESIM_LINK_ORDER := {' '.join(name for name, _ in reversed(blocks))}\n")
         for name in [name for name, _ in blocks] + [top]:
             handle.write(f"GATESIM_CHILDREN_{name} := {' '.join(sorted(set(direct[name])))}\n")
-    print(f"split_netlist.py: {len(modules)} modules, {len(blocks)} blocks of "
-          f"{min(count for _, count in blocks)} to {max(count for _, count in blocks)} cells, "
+    sizes = f" of {min(count for _, count in blocks)} to {max(count for _, count in blocks)} cells" if blocks else ""
+    print(f"split_netlist.py: {len(modules)} modules, {len(blocks)} blocks{sizes}, "
           f"{remaining} cells at the top, {sum(cells.values())} cells in all")
 
 

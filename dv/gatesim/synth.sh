@@ -52,4 +52,4 @@ stat=$work/reports/asap7/zvj/$variant/synth_stat.txt
 cells=$(awk '/=== design hierarchy ===/ { top = 1 } top && / cells$/ { print $1; exit }' "$stat")
 test -n "$cells"
 macros=$(grep -c '^ *fakeram7_[0-9x]* ' "$out" || true)
-echo "$top $label: $cells cells, of them $macros RAM macros"
+echo "$top $label: $cells cells, of them $macros RAM macros" | tee "$(dirname "$out")/cells"
