@@ -34,9 +34,10 @@ $(foreach block,$(GATESIM_BLOCKS),$(eval $(call block_rule,$(block))))
 
 # TOP
 # The harness with the top, linked with every block library. A parent comes
-# before its children in the link.
+# before its children in the link. Verilator makes only the last folder of
+# --Mdir, and with no blocks nothing else has made OUT.
 $(TARGET): $(foreach block,$(GATESIM_BLOCKS),$(call library,$(block)))
-	rm -rf $(OUT)/$(TOP)
+	rm -rf $(OUT)/$(TOP) && mkdir -p $(OUT)
 	$(VERILATOR) $(VFLAGS) --exe --build -j 2 --top-module $(TOP) --Mdir $(OUT)/$(TOP) \
 		-CFLAGS "$(TOP_CFLAGS)" -o $(TARGET) -y $(SPLIT) $(call wrappers,$(TOP)) \
 		$(CELLS) $(SPLIT)/$(TOP).v $(TOP_SOURCES) \
