@@ -436,6 +436,226 @@ failed at its first mismatch:
 * The bench's frame rules opening a frame 10 cycles after the last one:
   ``refused`` fails on the rule check and on the latency.
 
+Coverage
+--------
+
+Build and runs
+~~~~~~~~~~~~~~
+
+zvj_topo is measured as a block of its own, apart from the zvj figures.
+``make topo-coverage`` (``dv/coverage/topo_coverage.mk``) builds the
+top-level harness twice in ``build/coverage_topo``, at the default size and
+at the reduced size (``N_JETS = 4``, ``N_EGS = 2``, ``N_TAUS = 2``,
+``N_ALGO = 4``, ``N_ETA = 32``). Both builds use the Verilator options of the
+zvj coverage build: line and user coverage, ``--assert``,
+``--x-assign unique``, ``--x-initial unique`` and ``-O1``. Toggle coverage is
+not built.
+
+``dv/coverage/topo_run.sh`` runs every ``topo_`` line of
+``dv/tests/tests.txt`` on its binary, two at a time, with the seed that
+``dv/run_tests.sh`` gives the line. A run that fails or times out fails the
+target unless its test is listed in ``dv/tests/known_issues.txt``, and so
+does a test list without any ``topo_`` line. ``make coverage`` runs the
+target after the zvj runs and report, so ``make ci`` includes it and no line
+of the Makefile has to change.
+
+The report is ``dv/coverage/report.sh``, the one zvj uses, pointed at
+``rtl/zvj_topo.f``, ``dv/coverage/topo_exclusions.txt`` and
+``dv/coverage/topo_cover_points.txt`` by the variables ``COV_FILELIST``,
+``COV_EXCLUSIONS`` and ``COV_POINTS``. Without them it reads the zvj files as
+before, and the zvj report of one set of runs was checked to be identical
+with the old and the new script. The report merges the data of all runs and
+counts the lines and branches of the files in ``rtl/zvj_topo.f`` only.
+Branches are the if, else and case arms and the conditional operators that
+Verilator line coverage marks in procedural code. The target fails when
+lines or branches are below 90 %, when a cover point is missing from the data
+or never hit, when an exclusion matches no coverage point and when a file
+has no coverage points without being listed as empty. It writes
+``report.txt`` and ``uncovered.txt`` in ``build/coverage_topo``.
+
+From an empty build folder and without the compiler cache, the target took
+1 min 56 s on two cores (``make topo-coverage``, one make job, each
+Verilator build with two compile jobs) in two runs, while the machine
+carried other load. The two builds take about 1 min 30 s and the 31 runs 26 s.
+
+Figures
+~~~~~~~
+
+At revision ab96997, which has the slice split (``zvj_topo_slice``), every
+line and branch was hit with the exclusions below applied:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - lines
+     - branches
+   * - zvj_topo_pair.sv
+     - 61 / 61
+     - 12 / 12
+   * - zvj_topo_slice.sv
+     - 7 / 7
+     - 0 / 0
+   * - zvj_topo_rx.sv
+     - 91 / 91
+     - 28 / 28
+   * - zvj_topo_regs_read.sv
+     - 26 / 26
+     - 11 / 11
+   * - zvj_topo_regs.sv
+     - 195 / 195
+     - 52 / 52
+   * - zvj_topo_qual.sv
+     - 14 / 14
+     - 4 / 4
+   * - zvj_topo_sched.sv
+     - 53 / 53
+     - 25 / 25
+   * - zvj_topo_check.sv
+     - 39 / 39
+     - 12 / 12
+   * - zvj_topo_out.sv
+     - 34 / 34
+     - 18 / 18
+   * - total
+     - 520 / 520 (100 %)
+     - 162 / 162 (100 %)
+
+Without the exclusions the figures are 520 of 560 lines (92.9 %) and 162 of
+189 branches (85.7 %), all of the difference in the constant functions and
+the case default below. No stimulus had to be added.
+
+Note that the stop of a counter at 0xFFFFFFFF shares its branch with the
+cycles without an increment, so the branch figure does not show it. It is
+still not driven (section "Not covered").
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/topo_exclusions.txt`` has the format of the zvj file (file,
+line or range, kind, reason). No reachable line is excluded.
+
+* ``zvj_topo_pkg.sv``, ``zvj_topo_tables.sv`` and ``zvj_topo.sv`` are listed
+  as empty. They hold types, constant tables, instances, elaboration checks
+  and assertions, which Verilator line coverage does not instrument.
+* The constant functions ``list_of`` and ``rank_of`` of zvj_topo_qual,
+  ``listed_slot`` and ``mask_table`` of zvj_topo_sched and ``fan_in`` of
+  zvj_topo_check are called only from localparams, so they run at
+  elaboration and never in simulation. ``power`` and ``count_at`` of the
+  check are also called by its initial check of the OR tree, so they are
+  counted and not excluded.
+* The default arm of the case on the 3-bit word index in ``algo_unpack``
+  (zvj_topo_regs) cannot be selected, because each of the eight values has
+  an arm of its own.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements of ``zvj_topo_cover`` in
+``dv/coverage/topo_cover.sv``, which is bound into zvj_topo together with a
+module that writes the coverage data from the model's ``final()``. The
+report reads their counts from the user points of the merged data, as it
+does for zvj. ``topo_cover_points.txt`` gives each point's name, the test
+that aims at it and its condition. The report does not check the test
+column.
+
+Most points read the ports and the signals of the top level. Where a corner
+needs an internal signal, it is connected through hierarchical names:
+
+* rx ``gap_r``, ``refused_left_r`` and the input register for the frame
+  errors, the refused spacings and the reset in mid-frame,
+* regs ``commit_set``, ``take``, ``pending_r``, ``algo_hit``,
+  ``counter_clear``, ``count_inc``, ``write_en``, ``fixed_index``,
+  ``strobe_mask`` and ``sticky_set`` for the register races,
+* ``pair``, ``match_r`` and ``hit`` of the slice of every engine, read
+  upward as ``zvj_topo.g_engine[e].u_slice``, for DPHI 36, DETA at its
+  maximum and the window bounds.
+
+The slices have no reset and hold random values after power-up, so their
+points count only in the eleven result cycles of a frame, which the cover
+module finds from the schedule markers delayed by ``PAIR_LAT`` and clears in
+reset. A window bound counts only when it is not the end of its field
+(DETA_MIN of 0, DPHI_MAX of 63), as open windows have it. The points of
+resets are not disabled in reset, and a register that starts low at time 0
+keeps the power-up reset from counting as a reset start.
+
+The counts below are summed over the 31 runs. Every point is hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - points
+     - test
+     - fewest hits
+   * - all 28 slots at one frame every 11 cycles
+     - ``cp_topo_all_slots_full_rate``
+     - ``topo_full_rate``
+     - 22,017
+   * - pair across phi 0 and 71, DPHI 36, DETA at its maximum
+     - ``cp_topo_phi_wrap``, ``cp_topo_dphi_36``, ``cp_topo_deta_max``
+     - ``topo_phi_wrap_small``, ``topo_dphi_36_small``,
+       ``topo_deta_max_small``
+     - 2,407
+   * - saturated leg, equal positions in two lists
+     - ``cp_topo_saturated_leg``, ``cp_topo_equal_positions_lists``
+     - ``topo_saturated_small``, ``topo_equal_positions_small``
+     - 1,460
+   * - empty list, single object
+     - ``cp_topo_list_empty``, ``cp_topo_single_object``
+     - ``topo_sparse_small``
+     - 215
+   * - each window at its minimum and maximum bound
+     - ``cp_topo_{deta,dphi,dr2,mass}_{min,max}_bound``
+     - ``topo_windows_small``
+     - 171
+   * - asymmetric legs firing, rank limit cutting an object
+     - ``cp_topo_asymmetric_fire``, ``cp_topo_rank_cut``
+     - ``topo_legs_small``
+     - 10,674
+   * - frame errors
+     - ``cp_topo_valid_low``, ``cp_topo_first_inside``,
+       ``cp_topo_last_early``, ``cp_topo_last_missing``
+     - ``topo_frame_errors_small``
+     - 299
+   * - eta and phi out of range in each list
+     - ``cp_topo_{eta,phi}_range_{jet,eg,tau}``
+     - ``topo_index_range_small``
+     - 84
+   * - refused at spacing 1 to 10, refused frame cut short
+     - ``cp_topo_refused_1`` to ``cp_topo_refused_10``,
+       ``cp_topo_refused_cut``
+     - ``topo_refused_small``
+     - 36
+   * - commit in the cycle of the first beat and the one after, staging
+       write refused while pending
+     - ``cp_topo_commit_same_cycle``, ``cp_topo_commit_next_cycle``,
+       ``cp_topo_staging_locked``
+     - ``topo_commit_race_small``
+     - 323
+   * - counter clear meeting an increment, STICKY set meeting its clear
+     - ``cp_topo_clear_meets_increment``, ``cp_topo_sticky_set_meets_clear``
+     - ``topo_counter_race_small``
+     - 206
+   * - reset in mid-frame and mid-pipeline, first beat and APB access in
+       the first cycle after reset
+     - ``cp_topo_reset_mid_frame``, ``cp_topo_reset_mid_pipeline``,
+       ``cp_topo_first_beat_after_reset``, ``cp_topo_apb_after_reset``
+     - ``topo_reset_small``
+     - 89
+
+A few conditions are narrower than the names suggest:
+
+* ``cp_topo_all_slots_full_rate`` counts only at the default size, where
+  there are 28 slots.
+* ``cp_topo_asymmetric_fire`` takes an algorithm with both legs on one list
+  that fires while every pair of its frame that meets the legs meets them in
+  one order only. Legs on two lists meet in one order by their lists alone.
+* ``cp_topo_refused_cut`` is an opening first beat that ends a refused frame
+  early (``refused_left_r`` not zero).
+* The eta points can only be hit at the reduced build, because a 6-bit eta
+  index cannot reach 64.
+
 Not covered
 -----------
 
