@@ -4,8 +4,8 @@ FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
-FORMAL_PROOFS := readout.content readout.control sort_topk.n4k3 readout.cover \
-  sort_topk.n3k2 sort_topk.control sort_topk.cover
+FORMAL_PROOFS := topo.unshifted readout.content readout.control sort_topk.n4k3 topo.commit \
+  topo.header readout.cover sort_topk.n3k2 sort_topk.control sort_topk.cover topo.timing topo.cover
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/%.result)
 
 SORT_SVA_RTL := rtl/zvj_pkg.sv rtl/zvj_sort_rank.sv rtl/zvj_sort_merge.sv rtl/zvj_sort_net.sv \
@@ -19,6 +19,9 @@ READOUT_SVA_RTL := rtl/zvj_pkg.sv rtl/zvj_fifo.sv rtl/zvj_ram_sp.sv rtl/zvj_read
   $(FORMAL_DIR)/readout_sva.sv $(FORMAL_DIR)/readout_tb.sv
 # The proof size and the product size
 READOUT_SVA_MODES := proof:-GSLOTS=4:-GEVENTS=2:-GEXPIRY=44:-GREFUSED=2 full:
+
+TOPO_SVA_SRC := $(FORMAL_DIR)/topo_formal.sv $(FORMAL_DIR)/topo_sva.sv $(FORMAL_DIR)/topo_tb.sv
+TOPO_SVA_SIZES := proof:-GN_JETS=2:-GN_EGS=1:-GN_TAUS=1:-GN_ALGO=2:-GN_ETA=32 full:
 
 .PHONY: formal formal-proofs formal-sva FORCE
 
@@ -71,4 +74,15 @@ formal-sva:
 	  grep -q "all checks fired" $(FORMAL_BUILD)/sva/readout_$$name.run \
 	    || { tail -5 $(FORMAL_BUILD)/sva/readout_$$name.run; echo "formal-sva readout $$name: FAIL"; exit 1; }; \
 	  echo "formal-sva readout $$name: PASS, $$(grep 'records, word 0' $(FORMAL_BUILD)/sva/readout_$$name.run)"; \
+	done
+	@for size in $(TOPO_SVA_SIZES); do \
+	  name=$${size%%:*}; params=$$(echo $${size#*:} | tr ':' ' '); \
+	  verilator --binary --timing --assert -j 2 -Wno-fatal --top-module topo_tb $$params \
+	    --Mdir $(FORMAL_BUILD)/sva/topo_$$name -o topo_$$name -f rtl/zvj_topo.f $(TOPO_SVA_SRC) \
+	    > $(FORMAL_BUILD)/sva/topo_$$name.log 2>&1 || { cat $(FORMAL_BUILD)/sva/topo_$$name.log; exit 1; }; \
+	  $(FORMAL_BUILD)/sva/topo_$$name/topo_$$name > $(FORMAL_BUILD)/sva/topo_$$name.run 2>&1 \
+	    || { tail -20 $(FORMAL_BUILD)/sva/topo_$$name.run; echo "formal-sva topo $$name: FAIL"; exit 1; }; \
+	  grep -q "all checks fired" $(FORMAL_BUILD)/sva/topo_$$name.run \
+	    || { tail -5 $(FORMAL_BUILD)/sva/topo_$$name.run; echo "formal-sva topo $$name: FAIL"; exit 1; }; \
+	  echo "formal-sva topo $$name: PASS, $$(grep ' decisions, ' $(FORMAL_BUILD)/sva/topo_$$name.run)"; \
 	done
