@@ -30,7 +30,7 @@ unshifted: read_slang -DFORMAL -DSYNTHESIS -G N_JETS=2 -G N_EGS=1 -G N_TAUS=1 -G
 commit: read_slang -DFORMAL -DSYNTHESIS -G N_JETS=2 -G N_EGS=1 -G N_TAUS=1 -G N_ETA=32 -G N_ALGO=2 -G TIMING_CHECKS=0 -G HEADER_CHECKS=0 -G CLEAN_COPY=0 -G INVARIANTS=0 --top topo_formal -f rtl/zvj_topo.f topo_formal.sv
 cover: read_slang -DFORMAL -DSYNTHESIS -G N_JETS=2 -G N_EGS=1 -G N_TAUS=1 -G N_ETA=32 -G N_ALGO=2 -G CLEAN_COPY=0 --top topo_formal -f rtl/zvj_topo.f topo_formal.sv
 prep -top topo_formal
-cutpoint w:u_dut.pairs w:g_clean.u_clean.pairs
+cutpoint w:*.u_pair.o_pair
 opt_clean
 
 [files]
