@@ -353,7 +353,7 @@ and bits not named below read 0 and ignore writes.
    * - 0x004
      - VERSION
      - RO
-     - 0x00000001
+     - 0x00000100
      - ``[7:0]`` MINOR, ``[15:8]`` MAJOR
    * - 0x008
      - CONTROL

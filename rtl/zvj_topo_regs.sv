@@ -56,8 +56,8 @@ module zvj_topo_regs
 
   // FIELDS
   localparam logic [31:0] ID_VALUE = 32'h5A56_5401;
-  localparam logic [7:0] VERSION_MAJOR = 8'd0;
-  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
 
   localparam int CONTROL_CLEAR = 0;
   localparam int COMMIT_COMMIT = 0;
@@ -466,7 +466,7 @@ module zvj_topo_regs
     reference_word = {1'b1, 32'h0};
     case (byte_addr)
       12'h000: reference_word = {1'b0, 32'h5A56_5401};
-      12'h004: reference_word = {1'b0, 32'h0000_0001};
+      12'h004: reference_word = {1'b0, 32'h0000_0100};
       12'h008, 12'h00C: reference_word = {1'b0, 32'h0};
       12'h010: reference_word = {1'b0, 31'h0, pending_r};
       12'h014: reference_word = {1'b0, 28'h0, sticky_r};

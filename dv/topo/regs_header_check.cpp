@@ -72,7 +72,7 @@ void check_fixed_registers() {
   expect("ID", "value against the model", ZVJ_TOPO_ID_VALUE, reg::kIdValue);
   expect("ID", "value against the register map", ZVJ_TOPO_ID_VALUE, 0x5A565401u);
   expect("VERSION", "value against the model", ZVJ_TOPO_VERSION_VALUE, reg::kVersionValue);
-  expect("VERSION", "value against the register map", ZVJ_TOPO_VERSION_VALUE, 0x00000001u);
+  expect("VERSION", "value against the register map", ZVJ_TOPO_VERSION_VALUE, 0x00000100u);
 }
 
 void check_algorithm_registers() {
@@ -187,11 +187,11 @@ void check_all_fields() {
                            {"MASS_MAX", ZVJ_TOPO_MASS_MAX_SHIFT, ZVJ_TOPO_MASS_MAX_MASK, 16, 16},
                        });
 
-  // VERSION reads MAJOR 0, MINOR 1
+  // VERSION reads MAJOR 1, MINOR 0
   expect("VERSION.MINOR", "value", (ZVJ_TOPO_VERSION_VALUE & ZVJ_TOPO_VERSION_MINOR_MASK) >> ZVJ_TOPO_VERSION_MINOR_SHIFT,
-         1);
-  expect("VERSION.MAJOR", "value", (ZVJ_TOPO_VERSION_VALUE & ZVJ_TOPO_VERSION_MAJOR_MASK) >> ZVJ_TOPO_VERSION_MAJOR_SHIFT,
          0);
+  expect("VERSION.MAJOR", "value", (ZVJ_TOPO_VERSION_VALUE & ZVJ_TOPO_VERSION_MAJOR_MASK) >> ZVJ_TOPO_VERSION_MAJOR_SHIFT,
+         1);
 }
 
 void check_lists() {

@@ -155,7 +155,7 @@ constexpr uint32_t kFired = 0x040;  // + 4a
 constexpr uint32_t kAlgo = 0x100;   // + 0x20a
 constexpr uint32_t kAlgoCtrl = 0x00, kLegA = 0x04, kLegAEt = 0x08, kLegB = 0x0C, kLegBEt = 0x10;
 constexpr uint32_t kDelta = 0x14, kDr2 = 0x18, kMass = 0x1C;
-constexpr uint32_t kIdValue = 0x5A565401, kVersionValue = 0x00000001;
+constexpr uint32_t kIdValue = 0x5A565401, kVersionValue = 0x00000100;
 }  // namespace reg
 
 // The register words that write an algorithm's settings, in address order.
