@@ -4,8 +4,25 @@ zvj_topo implementation notes
 We synthesize zvj_topo at its default size (12 jets, 8 e/gamma, 8 tau,
 8 algorithms, 35 pair engines) for ASAP7 and time it at 440 MHz (2,272 ps)
 at the slow corner, data pins only, with the flow, configuration and SDC of
-zvj (implementation notes of zvj, sections "Flow" and "Constraints"). None
-of these runs is part of CI.
+zvj (implementation notes of zvj, sections "Flow" and "Constraints"). The
+layout is made unit by unit at the default size, and the reduced build runs
+as a netlist in the harness and, from X, in Icarus. None of these runs is
+part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - target
+     - what it does
+   * - ``make topo-synth``
+     - synthesizes zvj_topo at its default size and times it at the slow
+       corner
+   * - ``make pnr RUN=topo_slice`` and the other ``topo_`` runs
+     - lays out one unit of zvj_topo (section "Layout")
+   * - ``make topo-gatesim``
+     - synthesizes the reduced build and runs the netlist in the harness
+       and, from X, in Icarus (section "Gate-level runs")
 
 Synthesis
 ---------
@@ -51,3 +68,120 @@ run:
 
 The regs line of the unit table also holds its read multiplexer
 (zvj_topo_regs_read, 2,216 cells).
+
+Gate-level runs
+---------------
+
+``make topo-gatesim`` synthesizes zvj_topo in the reduced build
+(``N_JETS = 4``, ``N_EGS = 2``, ``N_TAUS = 2``, ``N_ALGO = 4``,
+``N_ETA = 32``) and runs the netlist in the harness against the model and,
+from X, in Icarus. The steps can also be made alone with
+``make topo-gatesim-synth``, ``make topo-gatesim-compare`` and
+``make topo-gatesim-reset`` (``dv/gatesim/topo.mk``). Synthesis uses
+``dv/gatesim/synth.sh`` and ``syn/config.mk`` as ``make gatesim`` does,
+with ``rtl/zvj_topo.f`` and the reduced parameters. The target ends with
+``dv/gatesim/report.sh``, which lists every step with its time and peak
+memory and fails when a step did not run, exited with an error or left no
+pass line in its log. The report runs after a failed step too.
+
+Netlist and compare run
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist has 5,204 flops, all of them DFFHQx4, and no RAM macro. No
+module reaches the 20,000 cells of ``GATESIM_BLOCK_CELLS``, so
+``dv/gatesim/split_netlist.py`` gives no blocks, and the whole netlist is
+verilated with the harness as one top. As for zvj, the build takes the
+platform's combinational cell models and the plain flop of
+``dv/gatesim/zvj_gate_flop.v``, and every flop starts at a random value
+(``+verilator+rand+reset+2``).
+
+The compare run takes the arguments of ``topo_random_small`` from
+``dv/tests/tests.txt`` and refuses a line without ``--compare``. The
+harness needed no change, because it reads only the ports of zvj_topo. Its
+check that no assertion of the design fails is empty on the netlist,
+because synthesis drops the assertions (``SYNTHESIS``). Every other check
+is that of the RTL test. ``TOPO_GATESIM_TESTS`` can name more lines of the
+reduced build.
+
+Reset from X
+~~~~~~~~~~~~
+
+``make topo-gatesim-reset`` runs ``dv/gatesim/zvj_topo_gate_reset_tb.v`` on
+the netlist with the platform's cell models and no initial value in any
+flop. Reset is held for 8 cycles in one run and for 1 cycle in another. In
+the 400 cycles after reset the testbench reads ID, enables algorithm 0 on
+any two jets and commits, then sends five opened frames (one without its
+last flag) and one refused first beat, and reads STATUS, FRAMES, STICKY and
+FIRED[0]. A run fails on any of these:
+
+* ``o_dec_valid``, ``o_pready`` or ``o_pslverr`` unknown in a cycle,
+* ``o_dec_valid`` high in a cycle other than 32 cycles after an opened
+  first beat, or low in such a cycle,
+* a decision field unknown while ``o_dec_valid`` is high,
+* a read that completes with unknown data or with ``o_pslverr`` high, or an
+  ID other than 0x5A565401,
+* an APB transfer that does not complete.
+
+Results
+~~~~~~~
+
+We made the target on revision 4653b72 and again on c31d722, on which
+``rtl/zvj_topo_check.sv`` is split into one ``zvj_topo_slice`` per engine.
+Every step passed on both. Each run had two cores beside layout runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - 4653b72
+     - c31d722
+     - peak memory
+   * - synthesis
+     - 1 min 45 s
+     - 1 min 24 s
+     - 0.24 GiB
+   * - Verilator build of netlist and harness
+     - 1 min 49 s
+     - 1 min 19 s
+     - 0.73 GiB
+   * - compare run, ``topo_random_small``
+     - 3.7 s
+     - 4.0 s
+     - 0.01 GiB
+   * - Icarus compile
+     - 3.0 s
+     - 2.9 s
+     - 0.41 GiB
+   * - each Icarus run
+     - 3.4 to 3.8 s
+     - 2.9 s
+     - 0.14 GiB
+   * - whole target
+     - 3 min 48 s
+     - 2 min 57 s
+     - 0.73 GiB
+
+The netlist has 38,006 cells on 4653b72 and 37,893 on c31d722. The
+compiler cache was cold for the first Verilator build and warm for the
+second.
+
+On both netlists ``topo_random_small`` passed 10,000 of 10,000 frames with
+the summary of the RTL test: 485 malformed frames, algorithms fired 1,605,
+1,463, 1,552 and 1,399 times, 620 commits taken and 51,587 APB transfers.
+Both reset runs passed with all three control outputs known in all 400
+cycles, five decisions, all 12 transfers complete, FRAMES at 5, STICKY at 3
+(MALFORMED and REFUSED) and FIRED[0] at 4.
+
+We also ran every ``zvj_topo_sim_small`` line of ``dv/tests/tests.txt``
+once on each netlist (``TOPO_GATESIM_TESTS``). All 20 passed, in 20 s
+together on c31d722.
+
+To see that the runs can fail, we tied the D input of the ``o_dec_algo[2]``
+flop to 0 in a copy of the netlist, and the compare run failed 1,552
+frames and 256 reads of FIRED[2]. The reset testbench with no reset cycle
+fails on ``o_dec_valid`` and ``o_pslverr`` and on unknown read data.
+
+The first attempt failed in the Verilator build, before any run. With no
+block, nothing had made the output folder of ``dv/gatesim/blocks.mk``, and
+Verilator makes only the last folder of ``--Mdir``. The top rule now makes
+it. The RTL showed no reliance on initial values.

@@ -8,8 +8,10 @@ cycle. Two units have testbenches of their own: the pair engine, whose
 arithmetic is compared with the model over every index difference, and the
 pair schedule, whose cover of every pair is checked at three sizes. The
 C header is compared with the model's register constants and with the
-register map. ``make topo-test-all`` runs all of it, and ``make ci`` calls
-that target.
+register map. ``make topo-test-all`` runs all of it, ``make coverage``
+measures the coverage of the topo tests, and ``make formal`` and
+``make formal-sva`` prove the frame and commit rules at a small size. All
+of these are part of ``make ci``.
 
 Reference model
 ---------------
@@ -655,6 +657,227 @@ A few conditions are narrower than the names suggest:
   early (``refused_left_r`` not zero).
 * The eta points can only be hit at the reduced build, because a 6-bit eta
   index cannot reach 64.
+
+Formal proofs
+-------------
+
+The proofs run zvj_topo inside the harness ``dv/formal/topo_formal.sv`` at
+``N_JETS = 2``, ``N_EGS = 1``, ``N_TAUS = 1`` and ``N_ETA = 32``, which gives
+4 slots, 6 pairs and a single pair engine. ``N_ALGO`` is 1, and 2 for the
+commit proof so that the algorithm decode is exercised. The harness reads
+``rtl/zvj_topo.f``, so the proofs follow the file list. The output of every
+pair engine is cut with ``cutpoint w:*.u_pair.o_pair``, which makes the pair
+results free inputs and removes the engine logic. The decision timing, the
+header fields and ``o_dec_error`` do not depend on the pair results, and
+``o_dec_algo`` is not checked.
+
+The harness holds its own reference, written from the interface
+specification:
+
+* A first beat opens a frame when no frame opened in the 10 cycles before
+  it since reset. Otherwise it is refused and spans 5 cycles, which end
+  early at an opening. A beat without first outside both spans is stray.
+* ``due_r`` shifts the opened first beats, and a decision is due 32 cycles
+  after one, unless a reset came in between. A second line holds the BX ID,
+  event number and flags of every beat for 32 cycles.
+* The staged set is kept as the register words of the table, written by
+  completed APB writes under their strobes, with unnamed bits zero. A write
+  to an algorithm register or to COMMIT is locked while PENDING would read
+  high (``w + 1`` to ``F_c + 1``). A commit keeps the staged set of its
+  cycle ``w``, and the first frame opened at ``w`` or later moves it to the
+  active reference. It is compared with ``o_active`` of zvj_topo_regs from
+  ``F_c + 2``, the cycle the design notes give for the new set.
+
+The APB master is assumed to hold address, direction, data and strobes from
+the setup cycle to the access cycle that completes the transfer. Frame
+inputs, data and resets are free.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 20 20
+
+   * - proof
+     - property
+     - engine and bound
+     - time
+   * - ``topo.timing``
+     - every opened frame has ``o_dec_valid`` exactly 32 cycles after its
+       first beat (``decided_ok``), and ``o_dec_valid`` is high in no other
+       cycle (``opened_ok``)
+     - abc pdr, unbounded
+     - 2 s
+   * - ``topo.header``
+     - every decision carries the BX ID, event number and flags of the first
+       beat 32 cycles before it (``header_ok``)
+     - smtbmc yices, k-induction to 34, unbounded
+     - 30 s
+   * - ``topo.unshifted``
+     - a second zvj_topo gets the same inputs with ``i_gt_valid`` low in
+       every cycle outside an opened frame, so it sees no refused frame and
+       no stray beat. Both give the same ``o_dec_valid`` in every cycle and,
+       with it, the same BX ID, event number, flags and ``o_dec_error``
+       (``unshifted_ok``).
+     - smtbmc yices, k-induction to 34, unbounded
+     - 122 s
+   * - ``topo.commit``
+     - ``o_active`` equals the active reference in every cycle
+       (``active_ok``), changes only in the cycle after a take
+       (``active_held_ok``), and a locked write completes with PSLVERR
+       (``lock_ok``)
+     - abc pdr, unbounded
+     - 51 s
+   * - ``topo.cover``
+     - a decision 11 cycles after the one before with a refused first beat
+       and a stray beat in its 32 cycles, a decision with ``o_dec_error``, a
+       locked write in the cycle of a take, and a take that changes the set
+     - smtbmc yices, cover to 60
+     - 4 s
+
+The reference of ``topo.timing`` ignores refused and stray beats, so that
+proof already shows that they never move a decision. ``topo.unshifted``
+shows it directly, on every field but the algorithm bits.
+
+abc pdr did not close ``header_ok`` or ``unshifted_ok`` in 5 minutes (it
+reached frame 45), because both need the contents of the decision queue.
+They are therefore proved by k-induction with these invariants, which are
+asserted in the same runs:
+
+* ``shadow_ok``, the opened first beats in ``due_r`` are 11 or more cycles
+  apart and the reference gap counter counts from the newest,
+* ``receiver_ok``, the gap counter and the registered valid and first of
+  zvj_topo_rx equal the reference one cycle late,
+* ``queue_ok``, both pointers of zvj_topo_out are below 3 and their
+  difference modulo 3 equals the frames between ``o_event`` and their
+  algorithm bits,
+* ``clean_receiver_ok`` and ``clean_queue_ok``, the same for the second
+  design.
+
+With them every other flop of the decision path is a delay line or is
+reloaded within the 32 cycles of a frame, so the induction closes once its
+window holds a whole decision latency. Depth 32 is the shortest that
+closes (31 and 30 are undecided), and we run 34.
+
+SVA runs
+~~~~~~~~
+
+``dv/formal/topo_sva.sv`` is bound into the harness and asserts every
+check term as ``assert property``, together with sequence forms of the same
+rules:
+
+* ``open_now |-> ##32 o_dec_valid`` and ``o_dec_valid |-> $past(open_now, 32)``,
+* ``o_dec_valid |=> !o_dec_valid [* 10]``,
+* a refused first beat or a stray beat is followed by no decision 32 cycles
+  later,
+* ``!take_r |=> $stable(active)`` and ``take_r |=> active`` equal to the
+  set of the commit cycle.
+
+Every property is disabled by reset. ``dv/formal/topo_tb.sv`` drives
+200,000 cycles of random input. Each first beat draws the spacing to the
+next one (11 cycles in 35 % of frames, 1 to 10 in 25 %, 12 to 80 in the
+rest), so every spacing occurs, and a spacing under 5 puts a first beat
+inside the frame before. A quarter of the frames lose a valid, get an early
+last or miss the last. Idle cycles carry a stray beat one time in twelve,
+half of the frames carry empty lists and the others random ones. Resets of
+1 to 3 cycles come about every 3,000 cycles at any offset. The APB master
+sends staging writes (also to unmapped algorithms), commits with and
+without bit 0 and strobe 0, STATUS reads, and random reads and writes. The
+run fails unless decisions with and without error, decisions with a
+refused and a stray beat in their 32 cycles, opens exactly 11 cycles apart,
+refused first beats at every spacing 1 to 10, stray beats, resets, commits,
+takes, set changes and locked writes all occur.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - sizes
+     - build
+     - run
+   * - ``formal-sva topo proof``
+     - 2 / 1 / 1, ``N_ALGO = 2``, ``N_ETA = 32``
+     - 13 s
+     - 1 s
+   * - ``formal-sva topo full``
+     - 12 / 8 / 8, ``N_ALGO = 8``, ``N_ETA = 64``
+     - 41 s
+     - 14 s
+
+Both runs also carry the second design. A seeded run at each size gave
+9,227 decisions, 5,867 of them with error at the proof size, and 2,844
+takes out of 2,867 commits.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each fault was applied to a copy of the tree outside the repository, and
+the topo proofs and both SVA runs were made on it. Each fault fails the
+proofs named in its row and both SVA runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 26 24
+
+   * - fault
+     - change
+     - failing proof checks
+     - failing SVA properties
+   * - decision one cycle late
+     - zvj_topo_rx ``last_beat`` at gap 5
+     - timing (``opened_ok``), header and unshifted (``queue_ok``)
+     - decided, opened, header, unshifted, queue
+   * - decision one cycle early
+     - zvj_topo_check ``fire_valid_r`` from ``last_r[ACC_MARK-1]``
+     - timing (``opened_ok``), header and unshifted (``opened_ok``,
+       ``queue_ok``)
+     - decided, opened, queue, stray
+   * - refused beat restarts the spacing
+     - zvj_topo_rx ``gap_r`` loaded on any first beat
+     - timing (``decided_ok``), header and unshifted (``receiver_ok``)
+     - decided, opened, header, unshifted, refused
+   * - stray beat stalls the spacing
+     - zvj_topo_rx ``gap_r`` held on a stray beat
+     - timing (``opened_ok``), header and unshifted (``receiver_ok``)
+     - decided, opened, header, unshifted, receiver
+   * - wrong queue entry for the BX ID
+     - zvj_topo_out ``o_dec_bx`` read at ``write_r``
+     - header (``header_ok``) and unshifted (``unshifted_ok``), while
+       timing passes
+     - header
+   * - commit applied one frame early
+     - zvj_topo_regs loads the active set at the commit write
+     - commit (``active_ok``, ``active_held_ok``)
+     - active, active held
+   * - refused frame takes a commit
+     - zvj_topo_regs ``take`` also on ``i_refused``
+     - commit (``lock_ok``)
+     - active, active held, active taken, lock
+   * - no lock while pending
+     - zvj_topo_regs ``locked`` tied low
+     - commit (``lock_ok``)
+     - active, active held, active taken, lock
+
+The k-induction runs stop at the first failing step, which is often an
+invariant. To see ``unshifted_ok`` fail by itself we ran the two-copy check
+without invariants and timing checks on the refused, stray and late faults.
+It fails in each (abc pdr in 4 s on the stray fault, a BMC to 60 in 5 s on
+the others). A BMC to 60 of the stray fault did not finish in 10 minutes.
+Verilator stops at the first failing assertion, and the design's own
+assertions often fire first, so the fault runs used
+``+verilator+error+limit+100000`` to list every failing property. The CI
+runs keep the default and fail on the first.
+
+Run time
+~~~~~~~~
+
+``make formal`` took 3 min 6 s with the topo proofs on two jobs, which add
+about 209 s of solver time, or about 105 s on two cores. ``formal-sva``
+adds about 70 s. The numbers are from revision af1a1c1, which contains the
+split of zvj_topo_check into ``zvj_topo_slice``. The proofs also passed
+before the split, in 53 s (header), 127 s (unshifted) and 61 s (commit),
+run two at a time.
 
 Not covered
 -----------
