@@ -28,46 +28,48 @@ Synthesis
 ---------
 
 ``make topo-synth`` runs ``syn/synth.sh`` on the top ``zvj_topo`` with the
-file list ``rtl/zvj_topo.f``. It ran on revision 8fa288b in 15 minutes and
-2.1 GB on two cores, beside the mutant runs.
+file list ``rtl/zvj_topo.f``. It ran on revision a9e5cd6, whose RTL is that
+of release 1.0, in 14 minutes and 2.1 GB on two cores, beside three
+layouts.
 
 .. csv-table::
    :header: unit, cells, worst setup slack (ps), worst path
 
-   zvj_topo_rx, "5,381", "+1,729", ``i_gt_first`` into its input register
-   zvj_topo_regs, "16,448", "+1,387", registered address into the algorithm word pick
-   zvj_topo_qual, "26,425", "+1,549", object list into a leg flag
+   zvj_topo_rx, "5,383", "+1,729", ``i_gt_first`` into its input register
+   zvj_topo_regs, "16,697", "+1,350", registered address into the algorithm word pick
+   zvj_topo_qual, "27,443", "+1,574", active set into a leg flag
    zvj_topo_sched, "11,169", "+1,778", schedule phase into an operand feed
-   zvj_topo_check, "59,523", "+1,540", pair result into the first OR level
-   zvj_topo_out, 181, "+1,775", frame position into the header queue
-   35 pair engines and glue, "179,240", +952, mantissa of the ET product into the product of stage 6
-   whole block, "298,367", +952,
+   zvj_topo_check, "4,575", "+1,766", frame position into the event copy of the windows
+   zvj_topo_out, 181, "+1,751", frame position into the header queue
+   35 slices and glue, "240,379", +948, engine operand into the ET partial product of stage 1
+   whole block, "305,827", +948,
 
-The worst path has 25 logic levels and lies in the 16 x 8 partial product
-of stage 6 of a pair engine, as the design notes expect (section "Pair
-engine"). The timing check for loops, unclocked and unconstrained endpoints
+The worst path has 25 logic levels. It starts at an operand register of
+zvj_topo_sched and ends in the 16 x 8 partial product of stage 1 of a pair
+engine, as the design notes expect (section "Pair engine"). The timing
+check for loops, unclocked and unconstrained endpoints
 (``sta_check_setup.rpt``) was empty, the synthesis check found no problem
 and no latch was mapped.
 
-The ten kept instances with the most cells of their own level in the same
-run:
+The ten largest contributors by module, summed over their instances, in the
+same run:
 
 .. csv-table::
-   :header: instance, cells
+   :header: module, instances, cells
 
-   u_check, "59,523"
-   u_qual, "26,425"
-   u_regs, "14,232"
-   u_sched, "11,169"
-   u_rx, "5,381"
-   g_engine[14].u_pair, "5,161"
-   g_engine[10].u_pair, "5,145"
-   g_engine[11].u_pair, "5,145"
-   g_engine[13].u_pair, "5,145"
-   g_engine[17].u_pair, "5,143"
+   zvj_topo_pair, 35, "178,221"
+   zvj_topo_slice (window checks beside its engine), 35, "61,654"
+   zvj_topo_qual, 1, "27,443"
+   zvj_topo_regs, 1, "14,481"
+   zvj_topo_sched, 1, "11,169"
+   zvj_topo_rx, 1, "5,383"
+   zvj_topo_check, 1, "4,575"
+   zvj_topo_regs_read, 1, "2,216"
+   zvj_topo (top level), 1, 685
+   zvj_topo_out, 1, 181
 
-The regs line of the unit table also holds its read multiplexer
-(zvj_topo_regs_read, 2,216 cells).
+An earlier run on revision 8fa288b, before the window checks moved into
+the slices, gave 298,367 cells and +952 ps on a path of the same stage.
 
 Gate-level runs
 ---------------
