@@ -127,63 +127,37 @@ FIRED[0]. A run fails on any of these:
 Results
 ~~~~~~~
 
-We made the target on revision 4653b72 and again on c31d722, on which
-``rtl/zvj_topo_check.sv`` is split into one ``zvj_topo_slice`` per engine.
-Every step passed on both. Each run had two cores beside layout runs.
+We made the target on revision 5639a4f, whose RTL is that of release 1.0,
+with two cores beside three layouts and the gate-level run of zvj. Every
+step passed. The netlist has 37,933 cells.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - 4653b72
-     - c31d722
+     - time
      - peak memory
    * - synthesis
-     - 1 min 45 s
-     - 1 min 24 s
+     - 1 min 28 s
      - 0.24 GiB
    * - Verilator build of netlist and harness
-     - 1 min 49 s
-     - 1 min 19 s
+     - 1 min 44 s
      - 0.73 GiB
    * - compare run, ``topo_random_small``
-     - 3.7 s
-     - 4.0 s
+     - 5.1 s
      - 0.01 GiB
    * - Icarus compile
-     - 3.0 s
-     - 2.9 s
+     - 3.8 s
      - 0.41 GiB
-   * - each Icarus run
-     - 3.4 to 3.8 s
-     - 2.9 s
+   * - Icarus runs, reset of 8 and of 1 cycle
+     - 3.7 s and 3.2 s
      - 0.14 GiB
-   * - whole target
-     - 3 min 48 s
-     - 2 min 57 s
-     - 0.73 GiB
 
-The netlist has 38,006 cells on 4653b72 and 37,893 on c31d722. The
-compiler cache was cold for the first Verilator build and warm for the
-second.
-
-On both netlists ``topo_random_small`` passed 10,000 of 10,000 frames with
-the summary of the RTL test: 485 malformed frames, algorithms fired 1,605,
-1,463, 1,552 and 1,399 times, 620 commits taken and 51,587 APB transfers.
-Both reset runs passed with all three control outputs known in all 400
-cycles, five decisions, all 12 transfers complete, FRAMES at 5, STICKY at 3
-(MALFORMED and REFUSED) and FIRED[0] at 4.
-
-We also ran every ``zvj_topo_sim_small`` line of ``dv/tests/tests.txt``
-once on each netlist (``TOPO_GATESIM_TESTS``). All 20 passed, in 20 s
-together on c31d722.
-
-To see that the runs can fail, we tied the D input of the ``o_dec_algo[2]``
-flop to 0 in a copy of the netlist, and the compare run failed 1,552
-frames and 256 reads of FIRED[2]. The reset testbench with no reset cycle
-fails on ``o_dec_valid`` and ``o_pslverr`` and on unknown read data.
-
-The first attempt failed in the Verilator build, before any run. With no
-block, nothing had made the output folder of ``dv/gatesim/blocks.mk``, and
-Verilator makes only the last folder of ``--Mdir``. The top rule now makes
-it. The RTL showed no reliance on initial values.
+The compare run passed 10,000 of 10,000 frames with the statistics of the
+RTL run of the same line. In each reset run the five decisions came exactly
+32 cycles after their frames, and all twelve APB transfers completed.
+Earlier runs on the revisions before and after the slice split (4653b72 and
+c31d722) passed in the same way, and all 20 reduced-build topo lines passed
+on both of those netlists. With one output flop of ``o_dec_algo`` tied to
+0 in a scratch netlist, the compare run failed, and without a reset cycle
+the Icarus run failed on X.
