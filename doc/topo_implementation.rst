@@ -71,6 +71,130 @@ same run:
 An earlier run on revision 8fa288b, before the window checks moved into
 the slices, gave 298,367 cells and +952 ps on a path of the same stage.
 
+Layout
+------
+
+zvj_topo has about 300,000 cells at its default size, well past what one
+run can route on these machines, so it is laid out unit by unit from the
+configuration and SDC of zvj. The runs are the lines ``topo_`` of
+``syn/pnr_runs.txt``. A run whose top is zvj_topo or one of its units reads
+``rtl/zvj_topo.f``.
+
+* ``topo_slice`` is one pair engine with the window checks of its results
+  (zvj_topo_slice). The 35 slices of the block are alike but for the
+  operand muxes in front of them, which sit in zvj_topo_sched.
+* ``topo_rx``, ``topo_qual``, ``topo_sched``, ``topo_out`` and
+  ``topo_regs`` take one unit each. zvj_topo_regs is laid out with its read
+  multiplexer.
+* ``topo_glue`` lays out the cells of the top level (zvj_topo_check and the
+  wiring that has cells) with every other unit cut out. The cut list takes
+  ``fanout``, which gives a signal that feeds several cut instances one
+  port, so the compare copy of the windows leaves the run on one bus for
+  all 35 slices.
+
+The units with many ports for their cells take a lower utilization, so
+that the die edge holds every pin (``topo_sched`` 10 %, ``topo_glue``
+10 %, ``topo_rx`` and ``topo_qual`` 25 %). Paths through a cut unit are
+timed in pieces against the port budget of the SDC, as for zvj.
+
+Every run routed every net with no DRC violation and met setup and hold at
+WC and BC on its first attempt. Slacks are in ps, cells are standard cells
+after routing, and each row is ``make pnr-report RUN=name`` on the build of
+``make pnr RUN=name``, made with two cores each, three to six runs side by
+side on eight cores with a 16 GB swap file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - util
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - time
+     - memory
+     - revision
+   * - ``topo_slice``
+     - 7,756
+     - 49 %
+     - +721.2
+     - +59.6
+     - +1,288.1
+     - +23.5
+     - 24 min
+     - 2.5 GB
+     - d824712
+   * - ``topo_rx``
+     - 7,009
+     - 29 %
+     - +788.4
+     - +94.2
+     - +1,050.7
+     - +41.2
+     - 27 min
+     - 3.2 GB
+     - d824712
+   * - ``topo_qual``
+     - 27,112
+     - 25 %
+     - +840.3
+     - +88.4
+     - +1,347.5
+     - +38.7
+     - 97 min
+     - 9.3 GB
+     - d824712
+   * - ``topo_sched``
+     - 19,958
+     - 12 %
+     - +819.1
+     - +53.4
+     - +1,241.6
+     - +12.2
+     - 60 min
+     - 12.8 GB
+     - d824712
+   * - ``topo_out``
+     - 902
+     - 51 %
+     - +1,218.0
+     - +91.8
+     - +1,271.5
+     - +40.3
+     - 6 min
+     - 1.2 GB
+     - d824712
+   * - ``topo_regs``
+     - 18,605
+     - 48 %
+     - +531.3
+     - +93.2
+     - +1,136.1
+     - +41.0
+     - 60 min
+     - 5.9 GB
+     - fb328f5
+   * - ``topo_glue``
+     - 7,310
+     - 12 %
+     - +1,173.3
+     - +62.7
+     - +1,462.3
+     - +26.6
+     - 14 min
+     - 4.8 GB
+     - d824712
+
+Between d824712 and release 1.0 only the VERSION value of zvj_topo_regs
+changed, so ``topo_regs`` was laid out on fb328f5. Made on d824712 it also
+passed (18,529 cells, 48 %, WC setup +690.8, BC hold +40.8).
+
+The wiring that spreads the compare copy to the 35 slices and the operand
+buses from zvj_topo_sched to them is laid out by no run. It is timed only
+against the port budgets of the SDC, on both sides of each cut.
+
 Gate-level runs
 ---------------
 
@@ -161,3 +285,9 @@ c31d722) passed in the same way, and all 20 reduced-build topo lines passed
 on both of those netlists. With one output flop of ``o_dec_algo`` tied to
 0 in a scratch netlist, the compare run failed, and without a reset cycle
 the Icarus run failed on X.
+
+The gate-level scripts that zvj and zvj_topo share (``dv/gatesim/synth.sh``,
+``blocks.mk``, ``split_netlist.py`` and ``report.sh``) take the top, file
+list and parameters from the environment since zvj_topo was added. ``make
+gatesim`` of zvj passed all nine of its steps again with them on revision
+fb328f5, whose zvj RTL is that of zvj release 1.0.

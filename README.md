@@ -36,7 +36,9 @@ documents below and the tests of `make ci`. Every unit is laid out at
 whole chip is synthesized and timed at 64 x 72 (section "Layout" and the
 measured results). It leaves out a layout of the whole chip, gate-level
 runs of the register races, resets in flight and table writes under
-traffic, and the companion blocks.
+traffic, and the companion blocks. The first companion block, the
+correlator zvj_topo, has a release of its own (section "Topological
+correlator zvj_topo").
 
 ## Features
 
@@ -200,11 +202,11 @@ per algorithm) 32 cycles after its first beat. Its file list is
 with zvj.
 
 ```
- frames (5 x 256 bit) --> zvj_topo_rx --> zvj_topo_qual --> zvj_topo_sched --> 35 x zvj_topo_pair
-                              |                ^                                     |
- APB4 <--> zvj_topo_regs -----+-- active set --+------------------> zvj_topo_check <-+
-                ^                                                        |
-                +------------------------ zvj_topo_out <-----------------+--> o_dec_*
+ frames (5 x 256 bit) --> zvj_topo_rx --> zvj_topo_qual --> zvj_topo_sched --> 35 x zvj_topo_slice
+                              |                ^                                 (pair engine, windows)
+ APB4 <--> zvj_topo_regs -----+-- active set --+------------------> zvj_topo_check <------+
+                ^                                                   (event OR)
+                +------------------------ zvj_topo_out <-------------+--> o_dec_*
 ```
 
 - Frame acceptance with the 11-cycle spacing rule, beat checks, refused
@@ -238,15 +240,57 @@ decisions and register reads with the reference model.
 `./build/zvj_topo_sim --help` lists the options, the settings file format
 and the corner groups.
 
+### Release 1.0 of zvj_topo
+
+zvj_topo 1.0 reads 0x00000100 in its VERSION register (0x004). It has every
+unit of the diagram above at both sizes, the register header, its four
+documents, the tests, coverage, proofs and mutants of `make ci`, a layout
+of every unit with no negative slack at either corner, and gate-level runs
+of the reduced build.
+
+The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
+HOME, held to two cores with `taskset` while layouts and gate-level runs
+used the other cores) on revision 0c9f331, which ran both blocks in 45
+minutes. Later commits change this README and the implementation notes of
+zvj_topo only.
+
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
-| one frame every 11 cycles, no loss | `make topo-test-all` (`topo_full_rate`, `topo_full_rate_small`) | 20,000 and 30,000 frames with every list entry present, one decision each | TOPOREV |
-| one decision per opened frame at a constant latency of at most 40 | `make topo-test-all` (checked in every run) | 32 cycles for every frame, malformed ones included | TOPOREV |
-| decisions, pair quantities and counters bit-exact with the model | `make topo-test-all` (every `--compare` run, `topo-pair-tb`) | every decision and register read of every test equal; every pair of the engine testbench equal | TOPOREV |
-| mass within 1 % of double precision for legs of 2 GeV or more | `make topo-model-check` | worst 0.106 % over every Delta-eta and Delta-phi at 70 ET codes, bound 0.150 % | TOPOREV |
-| schedule covers every pair once per event | `make topo-sched-check` | at 12/8/8, 4/2/2 and 2/1/1 | TOPOREV |
-| mutants | `make mutants` (rows m88 to m118) | 30 rows: 25 killed, 5 proved equivalent, none waived or open | TOPOREV |
-| 440 MHz (2,272 ps) at the slow corner, data pins only | `make topo-synth` | worst setup slack +952 ps, 298,367 cells | 8fa288b |
+| one frame every 11 cycles, no loss | `make topo-test-all` (`topo_full_rate`, `topo_full_rate_small`) | 20,000 and 30,000 frames with every list entry present, one decision each | 0c9f331 |
+| one decision per opened frame at a constant latency of at most 40 | `make topo-test-all` (checked in every run), `make formal` (`topo.timing`) | 32 cycles for every frame, malformed ones included; proved unbounded at 2/1/1 | 0c9f331 |
+| refused frames and stray beats never shift a decision | `make formal` (`topo.timing`, `topo.unshifted`) | proved unbounded at 2/1/1 | 0c9f331 |
+| a commit is applied whole at one frame | `make formal` (`topo.commit`), `make topo-test-all` (`topo_commit_race`, `topo_commit_race_small`) | proved unbounded at 2/1/1 with two algorithms; every decision equal to the model around every commit offset | 0c9f331 |
+| decisions, pair quantities and counters bit-exact with the model | `make topo-test-all` (every `--compare` run, `topo-pair-tb`) | every decision and register read of every test equal; every pair of the engine testbench equal | 0c9f331 |
+| mass within 1 % of double precision for legs of 2 GeV or more | `make topo-model-check` | worst 0.106 % over every Delta-eta and Delta-phi at 70 ET codes, bound 0.150 % | 0c9f331 |
+| schedule covers every pair once per event | `make topo-sched-check` | at 12/8/8, 4/2/2 and 2/1/1 | 0c9f331 |
+| line and branch coverage at least 90 % | `make coverage` (`topo-coverage`, both sizes) | 100.0 % of 520 lines and 162 branches, 48 of 48 cover points (verification notes of zvj_topo, section "Coverage") | 0c9f331 |
+| mutants | `make mutants` (rows m88 to m118) | 30 rows: 25 killed, 5 proved equivalent, none waived or open | 0c9f331 |
+| 440 MHz (2,272 ps) at the slow corner, data pins only | `make topo-synth` | worst setup slack +948 ps, 305,827 cells | a9e5cd6 |
+| gate-level netlist equal to the model | `make topo-gatesim` (`topo-gatesim-compare`, reduced build) | 10,000 of 10,000 frames of `topo_random_small` matched | 5639a4f |
+| known outputs after reset from X | `make topo-gatesim` (`topo-gatesim-reset`, Icarus) | o_dec_valid, o_pready and o_pslverr known after resets of 8 and 1 cycles | 5639a4f |
+
+The layout is made unit by unit at the default size, because the block has
+about 300,000 cells: one pair engine with its window checks
+(`topo_slice`, one of 35), the units rx, qual, sched, out and regs, and the
+cells of the top level (`topo_glue`). Each run's figures are those of
+`make pnr-report RUN=name` on the build of `make pnr RUN=name`. Slacks are
+in ps.
+
+| run | cells | util | WC setup WNS | BC hold WNS | revision |
+| --- | --- | --- | --- | --- | --- |
+| `topo_slice` | 7,756 | 49 % | +721.2 | +23.5 | d824712 |
+| `topo_rx` | 7,009 | 29 % | +788.4 | +41.2 | d824712 |
+| `topo_qual` | 27,112 | 25 % | +840.3 | +38.7 | d824712 |
+| `topo_sched` | 19,958 | 12 % | +819.1 | +12.2 | d824712 |
+| `topo_out` | 902 | 51 % | +1,218.0 | +40.3 | d824712 |
+| `topo_regs` | 18,605 | 48 % | +531.3 | +41.0 | fb328f5 |
+| `topo_glue` | 7,310 | 12 % | +1,173.3 | +26.6 | d824712 |
+
+Every run routes every net with no DRC violation, on its first attempt.
+Between d824712 and the release only zvj_topo_regs changed, in its VERSION
+value, and `topo_regs` was laid out again on the release RTL. As for zvj,
+build folders are not part of the repository (implementation notes of
+zvj_topo, section "Layout").
 
 ## Known issues
 
@@ -284,7 +328,13 @@ and the corner groups.
   only.
 - `sums_tb` has no reset in the middle of a run, so resets in flight are
   checked for the sums at the top level only (`reset_sweep_small`).
-- zvj_topo has no coverage figure, no formal proof, no layout and no
-  gate-level run yet. Its counters are never driven to saturation, because
-  no test reaches 0xFFFFFFFF, and an eta index out of range is driven only
-  on the reduced build, because a 6-bit eta cannot reach 64.
+- zvj_topo's counters are never driven to saturation, because no test
+  reaches 0xFFFFFFFF, and an eta index out of range is driven only on the
+  reduced build, because a 6-bit eta cannot reach 64.
+- The zvj_topo proofs cut the pair engine outputs, so they say nothing of
+  the algorithm bits, which the simulation compares with the model. Two of
+  them lean on invariants that name registers of zvj_topo_rx and
+  zvj_topo_out.
+- The zvj_topo layout is made unit by unit, and the glue run lays out the
+  cells of the top level only, so paths through a cut unit are timed in
+  pieces against the port budget, as for zvj.
