@@ -453,8 +453,8 @@ zvj coverage build: line and user coverage, ``--assert``,
 ``--x-assign unique``, ``--x-initial unique`` and ``-O1``. Toggle coverage is
 not built.
 
-``dv/coverage/topo_run.sh`` runs every ``topo_`` line of
-``dv/tests/tests.txt`` on its binary, two at a time, with the seed that
+``dv/coverage/run.sh topo``, the runner of the zvj coverage, runs every
+``topo_`` line of ``dv/tests/tests.txt`` on its binary, two at a time, with the seed that
 ``dv/run_tests.sh`` gives the line. A run that fails or times out fails the
 target unless its test is listed in ``dv/tests/known_issues.txt``, and so
 does a test list without any ``topo_`` line. ``make coverage`` runs the

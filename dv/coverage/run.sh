@@ -2,6 +2,8 @@
 set -u
 cd "$(dirname "$0")/../.."
 
+# usage: run.sh [GRID...], with the grids small and full of zvj (small by
+# default) or topo, the topo lines at both sizes of zvj_topo
 grids=${*:-small}
 out=${COV_DIR:-build/coverage}
 tests=dv/tests/tests.txt
@@ -42,7 +44,7 @@ while read -r name binary args; do
   case $binary in
     zvj_sim_small) grid=small ;;
     zvj_sim) grid=full ;;
-    zvj_topo_sim | zvj_topo_sim_small) continue ;;  # another block, measured by topo_run.sh
+    zvj_topo_sim | zvj_topo_sim_small) grid=topo ;;
     *)
       echo "unknown binary $binary for $name"
       echo "$name 127 -" >>"$out/runs.txt"
@@ -60,20 +62,28 @@ while read -r name binary args; do
 done <"$tests"
 
 # UNIT TESTBENCHES
-for unit in jet sort cordic readout; do
-  for test in directed random; do
-    for seed in $unit_seeds; do
-      launch "unit_${unit}_${test}_$seed" "$out/${unit}_tb_small" \
-        +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed +test=$test +events=$unit_events
+# They belong to zvj, so a zvj_topo measurement runs without them.
+if [[ " $grids " == *" small "* || " $grids " == *" full "* ]]; then
+  for unit in jet sort cordic readout; do
+    for test in directed random; do
+      for seed in $unit_seeds; do
+        launch "unit_${unit}_${test}_$seed" "$out/${unit}_tb_small" \
+          +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed +test=$test +events=$unit_events
+      done
     done
   done
-done
+fi
 wait
 
 # RESULTS
-# A run that left no line in the manifest counts as failed.
+# A run that left no line in the manifest counts as failed, and so does a
+# measurement without a single run.
 failed=0
 written=$(wc -l <"$out/runs.txt")
+if ((launched == 0)); then
+  failed=1
+  echo "FAIL   no run for the grids $grids"
+fi
 if ((written != launched)); then
   failed=$((written > launched ? written - launched : launched - written))
   echo "FAIL   $launched runs launched, $written results written"

@@ -40,7 +40,7 @@ $(TOPO_COV_DIR)/zvj_topo_sim_small: $(TOPO_COV_DEPS)
 topo-coverage: $(TOPO_COV_BINS)
 	@status=0; \
 	export COV_DIR=$(TOPO_COV_DIR) COV_TIMEOUT=$(TOPO_COV_TIMEOUT); \
-	bash $(COV_SRC)/topo_run.sh || status=1; \
+	bash $(COV_SRC)/run.sh topo || status=1; \
 	COV_FILELIST=rtl/zvj_topo.f COV_EXCLUSIONS=$(COV_SRC)/topo_exclusions.txt \
 	  COV_POINTS=$(COV_SRC)/topo_cover_points.txt bash $(COV_SRC)/report.sh || status=1; \
 	exit $$status
