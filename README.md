@@ -251,8 +251,9 @@ of the reduced build.
 The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
 HOME, held to two cores with `taskset` while layouts and gate-level runs
 used the other cores) on revision 0c9f331, which ran both blocks in 45
-minutes. Later commits change this README and the implementation notes of
-zvj_topo only.
+minutes. Later commits change this README, the implementation notes of
+zvj_topo and the coverage runner, which now serves both blocks; `make
+coverage` gave the same figures with it.
 
 | target | measured by | result | revision |
 | --- | --- | --- | --- |
