@@ -173,7 +173,7 @@ For a raw value ``r`` (EM or hadronic) and the ring's gain ``g`` (12 bits,
 
 A tower is saturated when its calibrated EM or hadronic value is 511. Its ET
 is ``cal_em + cal_had`` (10 bits, at most 1022). A masked tower and a tower of
-a zeroed lane are dead: EM, hadronic, ET, fine-grain and quality bits and the
+a zeroed or disabled lane are dead: EM, hadronic, ET, fine-grain and quality bits and the
 saturation flag are zero. The saturation flag of a tower counts for every
 object built from it, so a tower with a saturated hadronic value also
 saturates an e/gamma cluster that contains it. The event's SAT flag is the OR of the saturation flags of all
@@ -339,7 +339,9 @@ The vectoring CORDIC, on signed integers with arithmetic shifts:
 
 The magnitude target is ``|MET - MET_double| <= 0.25 GeV + 0.2 %`` of the
 double-precision magnitude of the same calibrated, clamped towers with exact
-cosines.
+cosines. The target applies to the events of the harness's generator. Lane
+sums of tens of TeV, which no collision gives, can miss it, because each
+constant is only within 1 LSB of ``32768 cos phi_p``.
 
 Readout
 -------

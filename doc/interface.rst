@@ -278,7 +278,8 @@ Global trigger frame
 
 Each event leaves as five 256-bit beats on consecutive cycles, with
 ``o_gt_valid`` high on all five, ``o_gt_first`` on beat 0 and ``o_gt_last``
-on beat 4. There is no backpressure. If the trailer slot of an event is in
+on beat 4, and both are low in every other cycle. There is no
+backpressure. If the trailer slot of an event is in
 cycle ``T``, beat 0 is in cycle ``T+38`` and beat 4 in cycle ``T+42`` for
 every event. The latency of 42 cycles is the same for every frame content and
 error condition. Unused bits are zero.
@@ -448,7 +449,8 @@ or below ``BUSY_THRESHOLD``, as defined below.
 The rules where events meet in the ring and the derandomizer are:
 
 * A frame is in the ring for an L1A from the cycle after its last beat
-  leaves ``o_gt`` (beat 4, cycle ``t4``) until cycle ``t4 + 8448``. The
+  leaves ``o_gt`` (beat 4, cycle ``t4``) until cycle ``t4 + 8448``
+  inclusive. The
   event previously held in the slot is gone once the new frame's first beat
   has left.
 * When a frame's last beat has left, every older slot with the same BX ID is
@@ -509,7 +511,8 @@ While ``i_rst_n`` is low, ``o_pready`` is low and no transfer completes. A
 read of an unmapped address completes with ``o_pslverr`` high and read data
 zero. A write to an unmapped address or to a read-only register completes
 with ``o_pslverr`` high and has no effect. ``o_prdata`` carries meaning only
-when a read completes. Writes honour ``i_pstrb``. Lanes at or above
+when a read completes. Writes honour ``i_pstrb``. Bits not named in the
+table read 0 and ignore writes. Lanes at or above
 ``N_PHI`` and eta indices at or above ``N_ETA`` are unmapped in the tables,
 and their bits in LANE_ENABLE and TOWER_MASK read zero and ignore writes.
 
@@ -784,9 +787,10 @@ Counters and registers that meet
      * - EG_ISO_LUT, TAU_ISO_LUT
        - the cluster whose centre column is in slot cycle ``w - 14``
 
-  Software and tests change tables only after the last beat of the last
-  frame sent has left ``o_gt`` (the cycle after its ``o_gt_last``), with
-  ENABLE clear, so that every event sees one set of tables. A frame can
+  A write under traffic follows this rule, so one event can see two sets
+  of tables. To give every event one set, software changes tables only
+  after the last beat of the last frame sent has left ``o_gt`` (the cycle
+  after its ``o_gt_last``), with ENABLE clear. A frame can
   still be inside the pipeline when FRAME_OPEN reads 0, so FRAME_OPEN alone
   is not enough.
 * A read returns the values held in its sample cycle, STATUS included. A
