@@ -17,7 +17,7 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
 
-.PHONY: all ci lint elab test test-full topo-test-all mutants synth topo-synth pnr pnr-report clean
+.PHONY: all ci lint elab test test-full topo-test-all mutants synth topo-synth pnr pnr-report pnr-retime clean
 
 all: test
 
@@ -102,6 +102,10 @@ pnr:
 
 pnr-report:
 	python3 syn/pnr_report.py $(RUN)
+
+# Times the final databases of the named runs against the SDC of this tree.
+pnr-retime:
+	bash syn/pnr_retime.sh $(RUN)
 
 clean:
 	rm -rf $(BUILD)

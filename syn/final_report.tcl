@@ -1,6 +1,8 @@
-# SLACK PER CORNER AND ROUTED NETS
+# SLACK PER CORNER, PORT HOLD AND ROUTED NETS
 # The flow's metrics keep only the worst corner and count nets, not routed
-# nets, so both are written here for syn/pnr_report.py.
+# nets, so both are written here for syn/pnr_report.py, with the hold slack
+# at the ports (syn/port_hold.tcl).
+source [file join [file dirname [info script]] port_hold.tcl]
 set final_report [open $::env(REPORTS_DIR)/zvj_final.rpt w]
 foreach corner [sta::scenes] {
   set scene [sta::find_scene $corner]
@@ -9,6 +11,7 @@ foreach corner [sta::scenes] {
       [sta::format_time [sta::worst_slack_scene $scene $min_max] 1] \
       [sta::format_time [sta::total_negative_slack_scene_cmd $scene $min_max] 1]]
   }
+  puts $final_report [join [zvj_port_hold_lines $corner] \n]
 }
 
 set signal_nets 0

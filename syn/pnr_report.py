@@ -8,6 +8,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 CORNERS = ("WC", "BC")
+PORT_SIDES = ("from inputs", "to outputs")
 
 
 class ReportError(Exception):
@@ -41,13 +42,19 @@ def metric(table, key, path):
 def final_report(path):
     if not path.is_file():
         raise ReportError(f"missing {path.relative_to(ROOT)}")
-    slacks, nets = {}, None
+    slacks, ports, nets = {}, {}, None
     for line in path.read_text().splitlines():
         slack = re.fullmatch(r"(\w+) (setup|hold) wns (-?[\d.]+) tns (-?[\d.]+)", line.strip())
+        port = re.fullmatch(r"(\w+) hold (from inputs|to outputs) wns (-?[\d.]+|none)", line.strip())
         routed = re.fullmatch(r"nets routed (\d+) of (\d+)", line.strip())
         if slack:
             corner, check, wns, tns = slack.groups()
             slacks[corner, check] = (float(wns), float(tns))
+        elif port:
+            corner, side, wns = port.groups()
+            if wns == "none":
+                raise ReportError(f"no timed path {side} at {corner} in {path.name}")
+            ports[corner, side] = float(wns)
         elif routed:
             nets = int(routed.group(1)), int(routed.group(2))
         else:
@@ -56,9 +63,12 @@ def final_report(path):
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 raise ReportError(f"no {corner} {check} line in {path.name}")
+        for side in PORT_SIDES:
+            if (corner, side) not in ports:
+                raise ReportError(f"no {corner} hold {side} line in {path.name}")
     if nets is None:
         raise ReportError(f"no routed nets line in {path.name}")
-    return slacks, nets
+    return slacks, ports, nets
 
 
 def resources(path):
@@ -80,7 +90,7 @@ def row(run):
     reports = ROOT / "build/pnr" / run / "reports/asap7/zvj" / run
     finish = metrics(logs / "6_report.json")
     route = metrics(logs / "5_2_route.json")
-    slacks, (nets, signal_nets) = final_report(reports / "zvj_final.rpt")
+    slacks, ports, (nets, signal_nets) = final_report(reports / "zvj_final.rpt")
     minutes, memory = resources(ROOT / "build/pnr" / run / "time.log")
     cells = metric(finish, "finish__design__instance__count__stdcell", logs / "6_report.json")
     macros = metric(finish, "finish__design__instance__count__macros", logs / "6_report.json")
@@ -90,7 +100,10 @@ def row(run):
     cells_text = f"{cells}" + (f" + {macros} macros" if macros else "")
     util_text = f"{100 * util:.1f} %" if util < 0.1 else f"{100 * util:.0f} %"
     timing = [f"{slacks[c, k][i]:.1f}" for c in CORNERS for k in ("setup", "hold") for i in (0, 1)]
-    passed = drc == 0 and nets == signal_nets and all(slacks[c, k][0] >= 0 for c in CORNERS for k in ("setup", "hold"))
+    timing += [f"{ports[c, side]:.1f}" for c in CORNERS for side in PORT_SIDES]
+    passed = (drc == 0 and nets == signal_nets
+              and all(slacks[c, k][0] >= 0 for c in CORNERS for k in ("setup", "hold"))
+              and all(ports[c, side] >= 0 for c in CORNERS for side in PORT_SIDES))
     return [cells_text, f"{area:.0f}", util_text, f"{nets} of {signal_nets}", str(drc), *timing,
             minutes, memory, "pass" if passed else "FAIL"]
 
@@ -98,6 +111,7 @@ def row(run):
 def main():
     header = ["run", "top", "cells", "area um2", "util", "routed nets", "DRC"]
     header += [f"{c} {k} {m}" for c in CORNERS for k in ("setup", "hold") for m in ("WNS", "TNS")]
+    header += [f"{c} hold {side} WNS" for c in CORNERS for side in PORT_SIDES]
     header += ["run time", "peak memory", "result"]
     rows, status = [], 0
     for run, top in runs(sys.argv[1:]):

@@ -17,17 +17,24 @@ set_clock_uncertainty -hold 10 [get_clocks i_clk]
 
 # IO BUDGET
 # Logic outside the block is given 20 % of the cycle on each side at most.
-# At least, an input changes 10 % of the cycle after its launching edge.
 # The flops that launch our inputs and capture our outputs sit on the same
 # clock tree as ours, so every port delay is taken from the clock pin of one
 # of our own flops: after clock tree synthesis it then includes the same
 # insertion delay as the flops it meets, before it the pin sees the ideal
 # edge. Without the reference an input would be timed against the ideal edge
-# and look early by the whole insertion delay, and hold repair would pad
-# hundreds of input paths that are not short in the chip. A run without flops
-# has no clock tree, and its ports take the ideal edge.
+# and look early by the whole insertion delay. A run without flops has no
+# clock tree, and its ports take the ideal edge.
+#
+# At least, a port changes io_delay_min after that clock pin: one
+# clock-to-output of a library flop at the fast corner (30 to 35 ps into a
+# small load), rounded up to 2 % of the cycle. Every run states this one
+# number on both sides of a port. An input is timed as changing no earlier,
+# and an output is checked to change no earlier (a negative minimum output
+# delay), so that a cut between two runs is checked for hold on both sides
+# against the same promise, and the top's ports promise the same to the
+# logic around the block.
 set io_delay_max [expr {0.2 * $clk_period}]
-set io_delay_min [expr {0.1 * $clk_period}]
+set io_delay_min [expr {0.02 * $clk_period}]
 set io_ref [lindex [all_registers -edge_triggered -clock_pins] 0]
 set io_ref_args {}
 if {[llength $io_ref]} {
@@ -38,7 +45,7 @@ set inputs [all_inputs -no_clocks]
 set_input_delay -max $io_delay_max -clock i_clk {*}$io_ref_args $inputs
 set_input_delay -min $io_delay_min -clock i_clk {*}$io_ref_args $inputs
 set_output_delay -max $io_delay_max -clock i_clk {*}$io_ref_args [all_outputs]
-set_output_delay -min 0 -clock i_clk {*}$io_ref_args [all_outputs]
+set_output_delay -min [expr {-$io_delay_min}] -clock i_clk {*}$io_ref_args [all_outputs]
 set_input_transition 20 $inputs
 
 # RESET
