@@ -2,9 +2,12 @@
 # zvj_port_hold_lines SCENE prints two lines for one corner: the worst hold
 # slack of the paths that start at an input port and of those that end at an
 # output port, the checks of the minimum port delays of syn/zvj.sdc. A run
-# with no such path gives "none", which syn/pnr_report.py refuses. Sourced
+# with no such port or path gives "none", which syn/pnr_report.py refuses. Sourced
 # by syn/final_report.tcl and syn/retime.tcl.
 proc zvj_port_hold {scene side ports} {
+  if {![llength $ports]} {
+    return none
+  }
   set worst ""
   foreach path_end [find_timing_paths $side $ports -path_delay min \
                       -scenes $scene -group_path_count 1 -sort_by_slack] {

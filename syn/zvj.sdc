@@ -26,13 +26,15 @@ set_clock_uncertainty -hold 10 [get_clocks i_clk]
 # clock tree, and its ports take the ideal edge.
 #
 # At least, a port changes io_delay_min after that clock pin: one
-# clock-to-output of a library flop at the fast corner (30 to 35 ps into a
-# small load), rounded up to 2 % of the cycle. Every run states this one
-# number on both sides of a port. An input is timed as changing no earlier,
-# and an output is checked to change no earlier (a negative minimum output
-# delay), so that a cut between two runs is checked for hold on both sides
-# against the same promise, and the top's ports promise the same to the
-# logic around the block.
+# clock-to-output of a library flop at the fast corner, 32 to 49 ps for the
+# DFFHQN sizes into 0.7 to 1.4 fF, taken as 2 % of the cycle. Every run
+# states this one number on both sides of a port. An input is timed as
+# changing no earlier, and an output is checked to change no earlier (a
+# negative minimum output delay), so that a cut between two runs is checked
+# for hold on both sides against the same promise, and the top's ports
+# promise the same to the logic around the block. The hold uncertainty is
+# charged on both sides, so a flop that drives an output port directly gets
+# hold buffers.
 set io_delay_max [expr {0.2 * $clk_period}]
 set io_delay_min [expr {0.02 * $clk_period}]
 set io_ref [lindex [all_registers -edge_triggered -clock_pins] 0]
