@@ -349,9 +349,9 @@ Readout
 The object ring holds 128 frames. 500 crossings of trigger latency are 84
 events of this node, which leaves 44 of margin. Each slot's BX ID, a valid
 bit, an accepted bit and an expiry time sit in flops, so an L1A is matched
-against every slot in one cycle. A slot becomes invalid 8,448 cycles after
-its write, so after a pause in the frames no event of an earlier orbit can
-match. The eight oldest slots are refused, so a copy never reads a slot
+against every slot in one cycle. A slot matches for 8,448 cycles after its
+frame's last beat and no longer, so after a pause in the frames no event of
+an earlier orbit can match. The eight oldest slots are refused, so a copy never reads a slot
 while it is rewritten. Ring writes take priority over every read.
 
 The sizes are parameters of zvj_readout (``SLOTS``, ``EVENTS``, ``EXPIRY``,

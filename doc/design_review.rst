@@ -109,7 +109,8 @@ RTL is that of 23fe515.
    * - After a pause in the frames an L1A matches a ring slot of an earlier
        orbit, or two slots match.
      - serious
-     - A ring slot's BX ID becomes invalid 8,448 cycles after it is written.
+     - A ring slot's BX ID matches for 8,448 cycles after the frame's last
+       beat and no longer.
      - readout testbench (L1A after a pause longer than 8,448 cycles)
    * - A saturated e/gamma or tau core makes its own isolation saturate, and
        a raw 9 x 9 sum cannot tell core from ring.
@@ -187,8 +188,8 @@ RTL is that of 23fe515.
        under the old rule changed the isolation of the last event.
      - minor
      - The interface specification gives, for every table, the first column
-       or cluster that sees a write. Software and tests change tables only
-       after the last frame has left ``o_gt``.
+       or cluster that sees a write. To give every event one set of tables,
+       software changes them only after the last frame has left ``o_gt``.
      - ``tables_early``, ``tables_early_small``, ``tables_live``,
        ``tables_live_small``
 

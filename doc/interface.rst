@@ -242,7 +242,7 @@ Lane checks
 
 An enabled lane is live from slot 0, when its header is valid and carries the
 reference BX ID, until the first tower slot in which its valid is low. A
-disabled lane's towers are zero, and it is never flagged or counted. Each
+disabled lane's towers are zeroed, and it is never flagged or counted. Each
 lane is counted at most once per event in each counter. A zeroed tower has
 zero EM and hadronic ET, zero fine-grain bits, and is dead (design notes,
 "Calibration").
@@ -384,9 +384,9 @@ Readout
 -------
 
 Every frame sent is also written into an object ring of 128 events. Each
-slot keeps the frame and its BX ID. A slot's BX ID is valid from the write
-until the slot is rewritten or 8,448 cycles (768 crossings) have passed,
-whichever comes first, and never valid for an event with BX_SPLIT. The age
+slot keeps the frame and its BX ID. A slot's BX ID is valid for 8,448
+cycles (768 crossings) after the frame's last beat, or until the slot is
+rewritten if that comes first, and never for an event with BX_SPLIT. The age
 limit keeps an L1A from matching an event of an earlier orbit after a pause
 in the frames.
 
