@@ -1,17 +1,10 @@
 # SLACK PER CORNER, PORT HOLD AND ROUTED NETS
 # The flow's metrics keep only the worst corner and count nets, not routed
-# nets, so both are written here for syn/pnr_report.py, with the hold slack
-# at the ports (syn/port_hold.tcl).
-source [file join [file dirname [info script]] port_hold.tcl]
+# nets, so both are written here for syn/pnr_report.py.
+source [file join [file dirname [info script]] slack_lines.tcl]
 set final_report [open $::env(REPORTS_DIR)/zvj_final.rpt w]
 foreach corner [sta::scenes] {
-  set scene [sta::find_scene $corner]
-  foreach {check min_max} {setup max hold min} {
-    puts $final_report [format "%s %s wns %s tns %s" $corner $check \
-      [sta::format_time [sta::worst_slack_scene $scene $min_max] 1] \
-      [sta::format_time [sta::total_negative_slack_scene_cmd $scene $min_max] 1]]
-  }
-  puts $final_report [join [zvj_port_hold_lines $corner] \n]
+  puts $final_report [join [zvj_slack_lines $corner] \n]
 }
 
 set signal_nets 0

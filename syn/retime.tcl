@@ -10,14 +10,8 @@ read_sdc $zvj_syn/zvj.sdc
 source $zvj_syn/reset_timing.tcl
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
-source $zvj_syn/port_hold.tcl
+source $zvj_syn/slack_lines.tcl
 
 foreach corner [sta::scenes] {
-  set scene [sta::find_scene $corner]
-  foreach {check min_max} {setup max hold min} {
-    puts [format "%s %s wns %s tns %s" $corner $check \
-      [sta::format_time [sta::worst_slack_scene $scene $min_max] 1] \
-      [sta::format_time [sta::total_negative_slack_scene_cmd $scene $min_max] 1]]
-  }
-  puts [join [zvj_port_hold_lines $corner] \n]
+  puts [join [zvj_slack_lines $corner] \n]
 }
