@@ -29,19 +29,9 @@ for run in "${runs[@]}"; do
 
   # FLOW
   cd "$build"
+  flow_args "$build"
   /usr/bin/time -v -o "$build/time.log" \
-    make -f "$flow/Makefile" \
-      FLOW_HOME="$flow" \
-      DESIGN_CONFIG="$build/src/syn/config.mk" \
-      WORK_HOME="$build" \
-      FLOW_VARIANT="$run" \
-      DESIGN_NAME="$top" \
-      ZVJ_GRID="$grid" \
-      ZVJ_PARAMS="$params" \
-      ZVJ_CUT="$cut" \
-      ZVJ_FILELIST="$filelist" \
-      CORE_UTILIZATION="$util" \
-      NUM_CORES="${ZVJ_PNR_CORES:-$(nproc)}" \
-      "$target" >"$build/make.log" 2>&1
+    "${flow_make[@]}" NUM_CORES="${ZVJ_PNR_CORES:-$(nproc)}" "$target" \
+    >"$build/make.log" 2>&1
   grep -E "Elapsed|Maximum resident" "$build/time.log"
 done

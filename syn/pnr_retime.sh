@@ -16,19 +16,8 @@ for run in "$@"; do
   build=$repo/build/pnr/$run
   [ -f "$build/results/asap7/zvj/$run/6_final.odb" ] || { echo "no final database for $run" >&2; exit 1; }
   cd "$build"
-  make -f "$flow/Makefile" \
-    FLOW_HOME="$flow" \
-    DESIGN_CONFIG="$build/src/syn/config.mk" \
-    WORK_HOME="$build" \
-    FLOW_VARIANT="$run" \
-    DESIGN_NAME="$top" \
-    ZVJ_GRID="$grid" \
-    ZVJ_PARAMS="$params" \
-    ZVJ_CUT="$cut" \
-    ZVJ_FILELIST="$filelist" \
-    CORE_UTILIZATION="$util" \
-    RUN_SCRIPT="$repo/syn/retime.tcl" \
-    RUN_LOG_NAME_STEM=retime \
+  flow_args "$build"
+  "${flow_make[@]}" RUN_SCRIPT="$repo/syn/retime.tcl" RUN_LOG_NAME_STEM=retime \
     run >"$build/retime.log" 2>&1
   grep -E "^(WC|BC) (setup|hold) " "$build/retime.log" | tee "$build/retime.txt"
   [ "$(wc -l <"$build/retime.txt")" = 8 ] || { echo "retime of $run: expected 8 slack lines" >&2; exit 1; }
