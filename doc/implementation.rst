@@ -23,11 +23,17 @@ Flow
      - lays out every run of ``syn/pnr_runs.txt`` in turn.
        ``make pnr RUN=name`` lays out one of them.
    * - ``make pnr-report``
-     - prints one table from the layout reports, with the run time and peak
-       memory of each run. ``make pnr-report RUN="a b"`` reports the named
-       runs only. It fails when a report, a section of one or a line is
-       missing or cannot be read, and when a run has an unrouted net, a DRC
-       violation or negative slack.
+     - prints one table from the layout reports, with the worst hold slack
+       from the input ports and to the output ports at each corner, and the
+       run time and peak memory of each run. ``make pnr-report RUN="a b"``
+       reports the named runs only. It fails when a report, a section of one
+       or a line is missing or cannot be read, when a run has no timed path
+       from an input or to an output, and when a run has an unrouted net, a
+       DRC violation or negative slack.
+   * - ``make pnr-retime``
+     - times the final database of each run named by ``RUN`` against
+       ``syn/zvj.sdc`` of the tree, without a new layout, and prints the
+       slack lines of ``make pnr-report`` (``build/pnr/name/retime.txt``).
    * - ``make gatesim``
      - synthesizes zvj_top at 16 x 24 (``make gatesim-synth``) and runs the
        netlist in the harness (``make gatesim-compare``) and, from X, in
@@ -94,7 +100,9 @@ the design. The cut column removes named submodule instances from a run
 during synthesis (``syn/cut.tcl``) and makes their ports ports of the run,
 so that a parent with a large child can be laid out without it. A path
 through a cut instance is then timed in pieces against the port budget, not
-end to end.
+end to end. For hold both pieces check the same minimum delay at the cut
+where both runs were laid out with the SDC in use. For setup they do not
+add up to one cycle (README, "Known issues").
 
 The glue of a parent, the cells at its own level beside its submodules, is
 laid out by a run of the parent with every submodule cut. In zvj_jet and
@@ -265,10 +273,20 @@ standard cells after routing, fillers excluded.
 Constraints
 -----------
 
-* Every input gets 20 % of the cycle at most and 10 % at least, and every
-  output 20 % at most and nothing at least. Both are taken from the clock
-  pin of one of the block's own flops, so that after clock tree synthesis a
-  port sees the same insertion delay as a neighbouring unit's flop would.
+* Every input gets 20 % of the cycle at most, and every output 20 % at
+  most. Both are taken from the clock pin of one of the block's own flops,
+  so that after clock tree synthesis a port sees the same insertion delay
+  as a neighbouring unit's flop would.
+* Every port changes no earlier than 2 % of the cycle (45.4 ps) after that
+  clock pin, about one clock-to-output of a library flop at BC (32 to
+  49 ps for the DFFHQN sizes into 0.7 to 1.4 fF). Inputs take it as their
+  minimum delay, and outputs are checked against it with a minimum output
+  delay of -45.4 ps, so both sides of a cut between two runs check hold
+  against one number.
+* The 10 ps hold uncertainty is charged on both sides of a cut. An output
+  driven straight from a flop therefore gets hold buffers.
+  ``make pnr-report`` shows the worst hold slack from the inputs and to
+  the outputs of each run at each corner.
 * The clock uncertainty is 40 ps for setup and 10 ps for hold, where jitter
   cancels. The input transition is 20 ps.
 * Hold is repaired at both corners with 25 ps to spare, after clock tree
@@ -288,65 +306,127 @@ Constraints
 Layout results
 --------------
 
-The runs below were laid out with ``make pnr``, and their figures are
-those of ``make pnr-report``. Slacks are in ps, and cells are standard cells
-after routing, fillers excluded.
+The runs below were laid out with ``make pnr`` on revision 000f203, whose
+RTL is that of release 1.0, and their figures are those of
+``make pnr-report``. Slacks are in ps, and cells are standard cells after
+routing, fillers excluded. The last two slack columns are the worst BC hold
+slack of the paths that start at an input of the run and of those that end
+at an output.
+
+.. csv-table::
+   :header: run, cells, area um2, util, routed nets, DRC, WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, BC hold from inputs, BC hold to outputs, result
+
+   ``link_rx``, "21,603", "3,454", 52 %, "21,016 of 21,016", 0, +831.4 / 0, +25.3 / 0, "+1,361.2 / 0", +19.8 / 0, +30.2, +19.8, pass
+   ``calib``, "46,053", "5,846", 47 %, "44,864 of 44,864", 0, +640.6 / 0, +46.5 / 0, "+1,279.1 / 0", +20.5 / 0, +39.4, +20.5, pass
+   ``frame_tx``, "3,426", 372, 25 %, "4,127 of 4,127", 0, "+1,358.2 / 0", +56.1 / 0, "+1,585.0 / 0", +23.1 / 0, +46.6, +23.1, pass
+   ``jet_strip``, "20,333", "2,716", 52 %, "19,668 of 19,668", 0, "+1,035.4 / 0", +27.6 / 0, "+1,683.1 / 0", +18.4 / 0, +33.4, +18.4, pass
+   ``jet_window``, "51,819", "8,421", 50 %, "50,539 of 50,539", 0, +383.1 / 0, +24.7 / 0, "+1,082.3 / 0", +13.4 / 0, +30.6, +13.4, pass
+   ``jet_pileup``, "2,468", 314, 48 %, "2,251 of 2,251", 0, +761.9 / 0, +83.5 / 0, "+1,313.8 / 0", +21.8 / 0, +80.6, +21.8, pass
+   ``jet_cand``, "7,013", "1,162", 48 %, "7,090 of 7,090", 0, "+1,015.0 / 0", +22.4 / 0, "+1,425.7 / 0", +19.9 / 0, +29.6, +22.1, pass
+   ``jet_glue``, 767, 102, 25 %, 657 of 657, 0, "+1,435.0 / 0", +53.4 / 0, "+1,620.7 / 0", +24.1 / 0, +48.5, +24.1, pass
+   ``eg_tau_strip``, "25,163", "3,556", 55 %, "24,446 of 24,446", 0, "+1,237.0 / 0", +26.0 / 0, "+1,669.6 / 0", +19.5 / 0, +31.4, +21.0, pass
+   ``eg_tau_window``, "50,445", "8,738", 52 %, "49,653 of 49,653", 0, +560.4 / 0, +26.2 / 0, "+1,140.3 / 0", +14.9 / 0, +30.4, +14.9, pass
+   ``iso_table``, "19,069", "2,395", 47 %, "18,196 of 18,196", 0, +445.3 / 0, +97.1 / 0, "+1,132.8 / 0", +19.8 / 0, +70.2, +19.8, pass
+   ``eg_tau_glue``, 890, 120, 26 %, 806 of 806, 0, "+1,467.7 / 0", +53.9 / 0, "+1,630.6 / 0", +24.1 / 0, +48.7, +24.1, pass
+   ``sort_jet_net``, "13,077", "1,881", 49 %, "12,584 of 12,584", 0, +855.7 / 0, +28.2 / 0, "+1,338.8 / 0", +23.1 / 0, +33.5, +25.2, pass
+   ``sort_jet_rank``, "14,896", "1,634", 46 %, "14,951 of 14,951", 0, +426.5 / 0, +134.7 / 0, +905.8 / 0, +60.9 / 0, +60.9, +60.9, pass
+   ``sums_select``, "5,213", 616, 36 %, "5,288 of 5,288", 0, +845.8 / 0, +47.5 / 0, "+1,355.3 / 0", +20.1 / 0, +40.9, +20.1, pass
+   ``cordic``, "11,664", "1,584", 46 %, "11,019 of 11,019", 0, +761.2 / 0, +38.4 / 0, "+1,315.8 / 0", +25.0 / 0, +36.2, +26.4, pass
+   ``met_vector``, "20,549", "2,628", 46 %, "19,735 of 19,735", 0, +624.2 / 0, +55.7 / 0, "+1,207.8 / 0", +25.8 / 0, +48.5, +28.8, pass
+   ``mht_vector``, "27,944", "3,596", 46 %, "27,082 of 27,082", 0, +273.6 / 0, +49.0 / 0, "+1,017.3 / 0", +22.8 / 0, +42.1, +22.8, pass
+   ``sums_store``, "2,492", 339, 52 %, "2,335 of 2,335", 0, "+1,181.2 / 0", +83.4 / 0, "+1,497.2 / 0", +25.8 / 0, +60.5, +25.8, pass
+   ``sums_glue``, 677, 66, 22 %, 698 of 698, 0, +917.5 / 0, +61.0 / 0, "+1,141.5 / 0", +26.5 / 0, +27.8, +26.5, pass
+   ``regs``, "8,389", "1,166", 48 %, "8,028 of 8,028", 0, +678.8 / 0, +25.9 / 0, "+1,210.4 / 0", +24.2 / 0, +29.0, +24.2, pass
+
+The runs below have not been laid out since the minimum port delays were
+corrected. They were timed with inputs changing 227.2 ps after the clock pin
+and outputs checked against a minimum output delay of 0, so their hold
+figures do not cover a path that starts or ends at a port.
 
 .. csv-table::
    :header: run, cells, area um2, util, routed nets, DRC, WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, result, revision
 
-   ``frame_tx``, "2,889", 333, 23 %, "3,590 of 3,590", 0, "+1,394.0 / 0", +49.6 / 0, "+1,589.0 / 0", +5.0 / 0, pass, 3812283
-   ``cordic``, "11,860", "1,599", 47 %, "11,215 of 11,215", 0, +803.3 / 0, +57.8 / 0, "+1,392.2 / 0", +15.8 / 0, pass, 142cd40
-   ``link_rx``, "18,981", "3,263", 50 %, "18,394 of 18,394", 0, +838.7 / 0, +45.8 / 0, "+1,373.7 / 0", +15.7 / 0, pass, 77ee2cc
-   ``jet_strip``, "19,105", "2,626", 50 %, "18,440 of 18,440", 0, "+1,029.3 / 0", +75.1 / 0, "+1,688.4 / 0", +16.1 / 0, pass, 96e0716
-   ``eg_tau_strip``, "20,358", "3,205", 49 %, "19,641 of 19,641", 0, "+1,230.6 / 0", +46.8 / 0, "+1,687.5 / 0", +15.7 / 0, pass, b5b5e8f
-   ``met_vector``, "20,267", "2,608", 46 %, "19,453 of 19,453", 0, +633.0 / 0, +55.0 / 0, "+1,198.5 / 0", +22.8 / 0, pass, 0397bee
-   ``jet_cand``, "5,031", "1,018", 42 %, "5,108 of 5,108", 0, "+1,012.0 / 0", +43.1 / 0, "+1,427.6 / 0", +12.9 / 0, pass, 6589131
-   ``jet_pileup``, "2,430", 311, 47 %, "2,213 of 2,213", 0, +760.5 / 0, +82.8 / 0, "+1,313.7 / 0", +31.3 / 0, pass, 6589131
-   ``sums_select``, "3,932", 522, 31 %, "4,007 of 4,007", 0, +849.6 / 0, +109.4 / 0, "+1,360.2 / 0", +46.9 / 0, pass, 6589131
-   ``sums_store``, "2,248", 321, 49 %, "2,091 of 2,091", 0, "+1,179.0 / 0", +83.8 / 0, "+1,494.8 / 0", +36.1 / 0, pass, 806a5aa
-   ``sort_jet_net``, "11,924", "1,797", 47 %, "11,431 of 11,431", 0, +852.2 / 0, +49.9 / 0, "+1,337.5 / 0", +18.3 / 0, pass, 69048af
-   ``sort_jet_rank``, "14,896", "1,634", 46 %, "14,951 of 14,951", 0, +426.5 / 0, +361.9 / 0, +905.8 / 0, +288.1 / 0, pass, d72ea7f
-   ``sort_clu_net``, "23,859", "3,608", 47 %, "23,105 of 23,105", 0, "+1,003.5 / 0", +43.0 / 0, "+1,428.0 / 0", +16.0 / 0, pass, 69048af
-   ``mht_vector``, "27,728", "3,580", 46 %, "26,866 of 26,866", 0, +286.9 / 0, +54.0 / 0, "+1,028.3 / 0", +21.5 / 0, pass, 269dfb1
-   ``regs``, "8,028", "1,139", 47 %, "7,667 of 7,667", 0, +677.4 / 0, +93.0 / 0, "+1,209.4 / 0", +40.8 / 0, pass, b5e45ea
-   ``calib``, "44,148", "5,708", 46 %, "42,959 of 42,959", 0, +634.0 / 0, +45.7 / 0, "+1,284.3 / 0", +15.3 / 0, pass, 5c236cc
    ``eg_tau_iso``, "20,113", "2,702", 33 %, "21,351 of 21,351", 0, "+1,154.5 / 0", +38.7 / 0, "+1,240.7 / 0", +12.0 / 0, pass, 5c236cc
-   ``iso_table``, "18,527", "2,356", 46 %, "17,654 of 17,654", 0, +454.8 / 0, +99.1 / 0, "+1,124.6 / 0", +41.9 / 0, pass, e9c394f
-   ``sort_clu``, "25,618", "3,388", 46 %, "25,354 of 25,354", 0, +683.6 / 0, +74.9 / 0, "+1,264.6 / 0", +29.9 / 0, pass, d3b7052
-   ``eg_tau_window``, "46,739", "8,468", 50 %, "45,947 of 45,947", 0, +577.1 / 0, +52.1 / 0, "+1,154.2 / 0", +21.2 / 0, pass, 3493671
-   ``jet_window``, "49,923", "8,283", 49 %, "48,643 of 48,643", 0, +395.0 / 0, +52.9 / 0, "+1,087.9 / 0", +19.9 / 0, pass, d7152be
-   ``readout``, "37,445 and 4 macros", "15,274", 31 %, "34,359 of 34,359", 0, +907.6 / 0, +62.7 / 0, "+1,283.6 / 0", -4.3 / -5.1, FAIL, 48d8353
    ``sort_jet``, "36,580", "4,794", 31 %, "35,778 of 35,778", 0, +648.1 / 0, +79.8 / 0, "+1,011.3 / 0", +31.6 / 0, pass, 48d8353
-   ``jet_glue``, 664, 95, 24 %, "554 of 554", 0, "+1,421.4 / 0", +80.9 / 0, "+1,607.6 / 0", +36.0 / 0, pass, 1a1642a
-   ``eg_tau_glue``, 792, 112, 24 %, "708 of 708", 0, "+1,468.5 / 0", +78.7 / 0, "+1,631.8 / 0", +34.0 / 0, pass, 1a1642a
-   ``sums_glue``, 670, 65, 22 %, "691 of 691", 0, +916.9 / 0, +85.0 / 0, "+1,141.3 / 0", +36.9 / 0, pass, 1a1642a
+   ``sort_clu``, "25,618", "3,388", 46 %, "25,354 of 25,354", 0, +683.6 / 0, +74.9 / 0, "+1,264.6 / 0", +29.9 / 0, pass, d3b7052
+   ``sort_clu_net``, "23,859", "3,608", 47 %, "23,105 of 23,105", 0, "+1,003.5 / 0", +43.0 / 0, "+1,428.0 / 0", +16.0 / 0, pass, 69048af
+   ``readout``, "37,445 and 4 macros", "15,274", 31 %, "34,359 of 34,359", 0, +907.6 / 0, +62.7 / 0, "+1,283.6 / 0", -4.3 / -5.1, FAIL, 48d8353
 
-``frame_tx`` ran without a hold margin, and ``cordic`` and ``jet_strip``
-with a hold uncertainty of 40 ps and a 20 ps margin. Both are stricter than
-the SDC now in use. For every run, ``git diff`` from its revision to
-release 1.0 shows no change in the files of its module hierarchy but an
-assertion of zvj_lane_count (``link_rx``) and, for the runs older than
-3e820fb, the table port type and its two constants that zvj_pkg gained,
-which those units do not use. The RTL of every run is therefore that of
-release 1.0. The glue runs were laid out on revision 1a1642a. Every run
-since the glue runs was made with ``syn/pnr.sh``, the script of
-``make pnr RUN=name``, and its figures are those of
-``make pnr-report RUN=name``. ``iso_table``, ``sort_clu``, ``regs``,
-``eg_tau_window``, ``jet_window``, ``readout`` and ``sort_jet`` were made
-with the hold margin of 25 ps (section "Constraints") and the other runs
-above with 10 ps. Of those, only ``jet_cand`` has been laid out again with
-25 ps (section "Run log").
-
-``readout`` misses hold at BC by 4.3 ps in its second attempt (section
-"Run log"), so ``make pnr-report`` fails on it. The build folders are not
-kept in the repository, so on a fresh clone the report fails for every run
-until it is made again.
+For every run of this table, ``git diff`` from its revision to release 1.0
+shows no change in the files of its module hierarchy but, for the runs older
+than 3e820fb, the table port type and its two constants that zvj_pkg gained,
+which those units do not use. ``sort_jet``, ``sort_clu`` and ``readout``
+were made with the hold margin of 25 ps, and the others with 10 ps.
+``readout`` misses hold at BC by 4.3 ps in its second attempt (section "Run
+log"), so ``make pnr-report`` fails on it. The build folders are not kept in
+the repository, so on a fresh clone the report fails for every run until it
+is made again.
 
 Run log
 -------
 
-Run times and peak memory of the passing runs:
+Before the minimum port delays were corrected, ``frame_tx`` was laid out
+with the earlier SDC on revision 594c39c (``make pnr RUN=frame_tx``, 7
+minutes on two cores), and its final database was timed again with
+``make pnr-retime RUN=frame_tx`` against each SDC. Against the earlier one
+the retime gives the run's own report (WC hold +78.9 ps, BC hold +31.7 ps).
+Against the corrected one the outputs miss hold at BC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``frame_tx`` on 594c39c, worst hold slack (ps)
+     - earlier SDC
+     - corrected SDC
+   * - WC, from inputs
+     - +236.2
+     - +54.4
+   * - WC, to outputs
+     - +107.3
+     - +61.9
+   * - BC, from inputs
+     - +227.2
+     - +45.4
+   * - BC, to outputs
+     - +44.2
+     - -1.2 (TNS -10.1)
+
+Laid out on 000f203, ``frame_tx`` has 538 more cells than on 594c39c, 224
+of them hold buffers where the earlier run inserted none, and ends at
++23.1 ps to its outputs at BC.
+
+The runs of 000f203 were made with ``syn/pnr.sh``, on two cores each but
+``calib``, ``jet_window`` and ``eg_tau_window`` on four, three or four runs
+side by side on eight cores with a 16 GB swap file. Every one routed every
+net with no DRC violation and passed on its first attempt. Run times and
+peak memory, from ``make pnr-report``:
+
+.. csv-table::
+   :header: run, run time, peak memory
+
+   ``link_rx``, 34 min, 9.2 GB
+   ``calib``, 52 min, 11.8 GB
+   ``frame_tx``, 7 min, 1.9 GB
+   ``jet_strip``, 30 min, 5.7 GB
+   ``jet_window``, 58 min, 14.7 GB
+   ``jet_pileup``, 5 min, 1.6 GB
+   ``jet_cand``, 14 min, 2.7 GB
+   ``jet_glue``, 2 min, 1.2 GB
+   ``eg_tau_strip``, 38 min, 6.3 GB
+   ``eg_tau_window``, 55 min, 14.3 GB
+   ``iso_table``, 41 min, 5.8 GB
+   ``eg_tau_glue``, 3 min, 1.2 GB
+   ``sort_jet_net``, 26 min, 4.2 GB
+   ``sort_jet_rank``, 24 min, 2.6 GB
+   ``sums_select``, 8 min, 2.0 GB
+   ``cordic``, 16 min, 3.6 GB
+   ``met_vector``, 30 min, 5.2 GB
+   ``mht_vector``, 37 min, 7.5 GB
+   ``sums_store``, 5 min, 1.6 GB
+   ``sums_glue``, 2 min, 1.2 GB
+   ``regs``, 17 min, 3.1 GB
+
+Run times and peak memory of the earlier runs, with the earlier SDC:
 
 * ``cordic`` took 23 minutes and 4.3 GB on four cores.
 * ``link_rx`` and ``jet_strip`` took about 95 minutes and 6.6 GB on three
@@ -469,9 +549,8 @@ with ``syn/pnr.sh`` on two cores, against its run with 10 ps:
 The run with 25 ps passes with the same setup slack. It inserted 312 hold
 buffers after clock tree synthesis and 67 after global routing, and left
 global routing with a worst hold slack of +25.0 ps, which ended at +21.0 ps
-at BC on the extracted routes. It took 39 minutes and 2.6 GB beside two layouts. Its
-figures are those of ``make pnr-report RUN=jet_cand``, and the row of
-section "Layout results" stays that of the 10 ps run.
+at BC on the extracted routes. It took 39 minutes and 2.6 GB beside two
+layouts. Its figures are those of ``make pnr-report RUN=jet_cand``.
 
 With the new margin ``readout`` still misses hold at BC, by 4.3 ps, because
 the repair after global routing could not reach the margin at its ring

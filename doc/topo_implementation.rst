@@ -97,11 +97,91 @@ that the die edge holds every pin (``topo_sched`` 10 %, ``topo_glue``
 10 %, ``topo_rx`` and ``topo_qual`` 25 %). Paths through a cut unit are
 timed in pieces against the port budget of the SDC, as for zvj.
 
-Every run routed every net with no DRC violation and met setup and hold at
-WC and BC on its first attempt. Slacks are in ps, cells are standard cells
-after routing, and each row is ``make pnr-report RUN=name`` on the build of
-``make pnr RUN=name``, made with two cores each, three to six runs side by
-side on eight cores with a 16 GB swap file.
+The runs below were laid out on revision 000f203, whose RTL is that of
+release 1.0, with the minimum port delays of the SDC in use (implementation
+notes of zvj, section "Constraints"). Every one routed every net with no
+DRC violation and met setup and hold at WC and BC on its first attempt.
+Slacks are in ps, cells are standard cells after routing, and each row is
+``make pnr-report RUN=name`` on the build of ``make pnr RUN=name``, made
+with two cores each, three or four runs side by side on eight
+cores with a 16 GB swap file. The last two slack columns are the worst BC
+hold slack of the paths from the run's inputs and to its outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - util
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - BC hold from inputs
+     - BC hold to outputs
+     - time
+     - memory
+   * - ``topo_slice``
+     - 7,777
+     - 49 %
+     - +723.9
+     - +29.1
+     - +1,289.2
+     - +23.7
+     - +33.6
+     - +23.7
+     - 11 min
+     - 2.6 GB
+   * - ``topo_rx``
+     - 8,624
+     - 32 %
+     - +785.6
+     - +25.7
+     - +1,050.6
+     - +22.2
+     - +30.2
+     - +22.2
+     - 14 min
+     - 3.4 GB
+   * - ``topo_out``
+     - 1,003
+     - 54 %
+     - +1,218.1
+     - +55.2
+     - +1,271.4
+     - +25.5
+     - +37.2
+     - +25.5
+     - 3 min
+     - 1.2 GB
+   * - ``topo_regs``
+     - 21,113
+     - 52 %
+     - +540.0
+     - +31.1
+     - +1,151.4
+     - +17.9
+     - +35.3
+     - +17.9
+     - 49 min
+     - 6.1 GB
+   * - ``topo_glue``
+     - 8,386
+     - 13 %
+     - +1,160.9
+     - +55.4
+     - +1,463.0
+     - +19.8
+     - +43.6
+     - +19.8
+     - 14 min
+     - 4.5 GB
+
+``topo_qual`` and ``topo_sched`` have not been laid out since the minimum
+port delays were corrected. Their run on d824712, with inputs timed as
+changing 227.2 ps after the clock pin and outputs checked against a minimum
+output delay of 0, routed every net with no DRC violation and met setup and
+hold at both corners, two cores each, three to six runs side by side:
 
 .. list-table::
    :header-rows: 1
@@ -116,26 +196,6 @@ side on eight cores with a 16 GB swap file.
      - time
      - memory
      - revision
-   * - ``topo_slice``
-     - 7,756
-     - 49 %
-     - +721.2
-     - +59.6
-     - +1,288.1
-     - +23.5
-     - 24 min
-     - 2.5 GB
-     - d824712
-   * - ``topo_rx``
-     - 7,009
-     - 29 %
-     - +788.4
-     - +94.2
-     - +1,050.7
-     - +41.2
-     - 27 min
-     - 3.2 GB
-     - d824712
    * - ``topo_qual``
      - 27,112
      - 25 %
@@ -156,44 +216,13 @@ side on eight cores with a 16 GB swap file.
      - 60 min
      - 12.8 GB
      - d824712
-   * - ``topo_out``
-     - 902
-     - 51 %
-     - +1,218.0
-     - +91.8
-     - +1,271.5
-     - +40.3
-     - 6 min
-     - 1.2 GB
-     - d824712
-   * - ``topo_regs``
-     - 18,605
-     - 48 %
-     - +531.3
-     - +93.2
-     - +1,136.1
-     - +41.0
-     - 60 min
-     - 5.9 GB
-     - fb328f5
-   * - ``topo_glue``
-     - 7,310
-     - 12 %
-     - +1,173.3
-     - +62.7
-     - +1,462.3
-     - +26.6
-     - 14 min
-     - 4.8 GB
-     - d824712
-
-Between d824712 and release 1.0 only the VERSION value of zvj_topo_regs
-changed, so ``topo_regs`` was laid out on fb328f5. Made on d824712 it also
-passed (18,529 cells, 48 %, WC setup +690.8, BC hold +40.8).
 
 The wiring that spreads the compare copy to the 35 slices and the operand
 buses from zvj_topo_sched to them is laid out by no run. It is timed only
-against the port budgets of the SDC, on both sides of each cut.
+in pieces against the port budget of the SDC. For hold both sides of a
+cut check the same minimum delay where both runs were laid out with the
+SDC in use. For setup they do not add up to one cycle (README, "Known
+issues").
 
 Gate-level runs
 ---------------

@@ -31,14 +31,15 @@ ASAP7 reference flow) and one synchronous active-low reset.
 
 Release 1.0 reads 0x00000100 in the VERSION register (0x03C). It contains
 every unit of the diagram above at both grids, the register header, the
-documents below and the tests of `make ci`. Every unit is laid out at
-16 x 24, and every run but `readout` meets timing at both corners. The
-whole chip is synthesized and timed at 64 x 72 (section "Layout" and the
-measured results). It leaves out a layout of the whole chip, gate-level
-runs of the register races, resets in flight and table writes under
-traffic, and the companion blocks. The first companion block, the
-correlator zvj_topo, has a release of its own (section "Topological
-correlator zvj_topo").
+documents below and the tests of `make ci`. Every unit is laid out at 16 x
+24. The runs laid out with the minimum port delays of the SDC in use meet
+timing at both corners, and the others, `readout` among them, are still to
+be laid out with them (Known issues). The whole chip is synthesized and
+timed at 64 x 72 (section "Layout" and the measured results). It leaves out
+a layout of the whole chip, gate-level runs of the register races, resets in
+flight and table writes under traffic, and the companion blocks. The first
+companion block, the correlator zvj_topo, has a release of its own (section
+"Topological correlator zvj_topo").
 
 ## Features
 
@@ -105,8 +106,8 @@ verification notes (sections "Scenarios", "Required outcomes" and "Table
 files").
 
 Synthesis, layout and gate-level runs (`make synth`, `make pnr`,
-`make pnr-report`, `make gatesim`) run outside CI, as described in the
-implementation notes (section "Flow").
+`make pnr-report`, `make pnr-retime`, `make gatesim`) run outside CI, as
+described in the implementation notes (section "Flow").
 
 ## Measured results
 
@@ -144,50 +145,60 @@ The RTL of revisions b5e45ea and df779eb is that of release 1.0.
 The units are laid out at 16 x 24, by submodule where a unit is large
 (implementation notes, sections "Units and cuts" and "Layout results"). A
 run passes when it routes every net with no DRC violation and has no
-negative slack at the WC or BC corner. Of the 26 runs of
-`syn/pnr_runs.txt`, 25 pass and `readout` misses hold at BC by 4.3 ps
-(Known issues). Slacks are in ps, and cells are standard cells after
-routing, fillers excluded. Each row's figures are those of
-`make pnr-report RUN=name` on the build of that run (`make pnr RUN=name`).
-Build folders are not part of the repository, so on a fresh clone
-`make pnr-report` fails until the runs are made again.
+negative slack at the WC or BC corner. Every port of a run changes no
+earlier than 45.4 ps after a clock pin of the run. Inputs are timed with
+that minimum delay and outputs are checked against it, so the runs on the
+two sides of a cut check hold against one number (implementation notes,
+section "Constraints"). Slacks are in ps, and cells are standard cells
+after routing, fillers excluded. Each row's figures are those of
+`make pnr-report RUN=name` on the build of that run (`make pnr RUN=name`),
+with the worst hold slack at BC of the paths from the run's inputs and to
+its outputs. Build folders are not part of the repository, so on a fresh
+clone `make pnr-report` fails until the runs are made again.
 
-For every row, `git diff` from its revision to the release shows no change
-in the files of the run's module hierarchy but an assertion of
-zvj_lane_count (`link_rx`) and, for the runs older than 3e820fb, the table
-port type that zvj_pkg gained, which those units do not use. So the RTL of
-every run is that of release 1.0. The runs but `iso_table`, `sort_clu`,
-`regs`, `eg_tau_window`, `jet_window`, `readout` and `sort_jet` were made
-with a hold margin of 20 ps or less, before it went to 25 ps.
+These 21 of the 26 zvj runs of `syn/pnr_runs.txt` were laid out on
+revision 000f203, whose RTL is that of release 1.0, and all pass:
+
+| run | cells | util | WC setup WNS | BC hold WNS | BC hold from inputs | BC hold to outputs | result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `link_rx` | 21,603 | 52 % | +831.4 | +19.8 | +30.2 | +19.8 | pass |
+| `calib` | 46,053 | 47 % | +640.6 | +20.5 | +39.4 | +20.5 | pass |
+| `frame_tx` | 3,426 | 25 % | +1,358.2 | +23.1 | +46.6 | +23.1 | pass |
+| `jet_strip` | 20,333 | 52 % | +1,035.4 | +18.4 | +33.4 | +18.4 | pass |
+| `jet_window` | 51,819 | 50 % | +383.1 | +13.4 | +30.6 | +13.4 | pass |
+| `jet_pileup` | 2,468 | 48 % | +761.9 | +21.8 | +80.6 | +21.8 | pass |
+| `jet_cand` | 7,013 | 48 % | +1,015.0 | +19.9 | +29.6 | +22.1 | pass |
+| `jet_glue` | 767 | 25 % | +1,435.0 | +24.1 | +48.5 | +24.1 | pass |
+| `eg_tau_strip` | 25,163 | 55 % | +1,237.0 | +19.5 | +31.4 | +21.0 | pass |
+| `eg_tau_window` | 50,445 | 52 % | +560.4 | +14.9 | +30.4 | +14.9 | pass |
+| `iso_table` | 19,069 | 47 % | +445.3 | +19.8 | +70.2 | +19.8 | pass |
+| `eg_tau_glue` | 890 | 26 % | +1,467.7 | +24.1 | +48.7 | +24.1 | pass |
+| `sort_jet_net` | 13,077 | 49 % | +855.7 | +23.1 | +33.5 | +25.2 | pass |
+| `sort_jet_rank` | 14,896 | 46 % | +426.5 | +60.9 | +60.9 | +60.9 | pass |
+| `sums_select` | 5,213 | 36 % | +845.8 | +20.1 | +40.9 | +20.1 | pass |
+| `cordic` | 11,664 | 46 % | +761.2 | +25.0 | +36.2 | +26.4 | pass |
+| `met_vector` | 20,549 | 46 % | +624.2 | +25.8 | +48.5 | +28.8 | pass |
+| `mht_vector` | 27,944 | 46 % | +273.6 | +22.8 | +42.1 | +22.8 | pass |
+| `sums_store` | 2,492 | 52 % | +1,181.2 | +25.8 | +60.5 | +25.8 | pass |
+| `sums_glue` | 677 | 22 % | +917.5 | +26.5 | +27.8 | +26.5 | pass |
+| `regs` | 8,389 | 48 % | +678.8 | +24.2 | +29.0 | +24.2 | pass |
+
+The other 5 were laid out before the minimum port delays were corrected,
+with inputs timed as changing 227.2 ps after the clock pin and outputs
+checked against a minimum output delay of 0. Their hold figures say nothing
+about a path that starts or ends at a port, and they are still to be laid
+out with the SDC in use (Known issues). For every row, `git diff` from its
+revision to the release shows no change in the files of the run's module
+hierarchy but, for the runs older than 3e820fb, the table port type that
+zvj_pkg gained, which those units do not use.
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
-| `frame_tx` | 2,889 | 23 % | +1,394.0 | +5.0 | 3812283 |
-| `cordic` | 11,860 | 47 % | +803.3 | +15.8 | 142cd40 |
-| `link_rx` | 18,981 | 50 % | +838.7 | +15.7 | 77ee2cc |
-| `jet_strip` | 19,105 | 50 % | +1,029.3 | +16.1 | 96e0716 |
-| `eg_tau_strip` | 20,358 | 49 % | +1,230.6 | +15.7 | b5b5e8f |
-| `met_vector` | 20,267 | 46 % | +633.0 | +22.8 | 0397bee |
-| `jet_cand` | 5,031 | 42 % | +1,012.0 | +12.9 | 6589131 |
-| `jet_pileup` | 2,430 | 47 % | +760.5 | +31.3 | 6589131 |
-| `sums_select` | 3,932 | 31 % | +849.6 | +46.9 | 6589131 |
-| `sums_store` | 2,248 | 49 % | +1,179.0 | +36.1 | 806a5aa |
-| `sort_jet_net` | 11,924 | 47 % | +852.2 | +18.3 | 69048af |
-| `sort_jet_rank` | 14,896 | 46 % | +426.5 | +288.1 | d72ea7f |
-| `sort_clu_net` | 23,859 | 47 % | +1,003.5 | +16.0 | 69048af |
-| `mht_vector` | 27,728 | 46 % | +286.9 | +21.5 | 269dfb1 |
-| `regs` | 8,028 | 47 % | +677.4 | +40.8 | b5e45ea |
-| `calib` | 44,148 | 46 % | +634.0 | +15.3 | 5c236cc |
 | `eg_tau_iso` | 20,113 | 33 % | +1,154.5 | +12.0 | 5c236cc |
-| `iso_table` | 18,527 | 46 % | +454.8 | +41.9 | e9c394f |
-| `sort_clu` | 25,618 | 46 % | +683.6 | +29.9 | d3b7052 |
-| `eg_tau_window` | 46,739 | 50 % | +577.1 | +21.2 | 3493671 |
-| `jet_window` | 49,923 | 49 % | +395.0 | +19.9 | d7152be |
-| `readout` (fails) | 37,445 and 4 macros | 31 % | +907.6 | -4.3 | 48d8353 |
 | `sort_jet` | 36,580 | 31 % | +648.1 | +31.6 | 48d8353 |
-| `jet_glue` | 664 | 24 % | +1,421.4 | +36.0 | 1a1642a |
-| `eg_tau_glue` | 792 | 24 % | +1,468.5 | +34.0 | 1a1642a |
-| `sums_glue` | 670 | 22 % | +916.9 | +36.9 | 1a1642a |
+| `sort_clu` | 25,618 | 46 % | +683.6 | +29.9 | d3b7052 |
+| `sort_clu_net` | 23,859 | 47 % | +1,003.5 | +16.0 | 69048af |
+| `readout` (fails) | 37,445 and 4 macros | 31 % | +907.6 | -4.3 | 48d8353 |
 
 ## Topological correlator zvj_topo
 
@@ -245,8 +256,7 @@ and the corner groups.
 zvj_topo 1.0 reads 0x00000100 in its VERSION register (0x004). It has every
 unit of the diagram above at both sizes, the register header, its four
 documents, the tests, coverage, proofs and mutants of `make ci`, a layout
-of every unit with no negative slack at either corner, and gate-level runs
-of the reduced build.
+of every unit, and gate-level runs of the reduced build.
 
 The CI figures are from `make ci` (`.ci/run` on a clean clone with an empty
 HOME, held to two cores with `taskset` while layouts and gate-level runs
@@ -273,36 +283,61 @@ coverage` gave the same figures with it.
 The layout is made unit by unit at the default size, because the block has
 about 300,000 cells: one pair engine with its window checks
 (`topo_slice`, one of 35), the units rx, qual, sched, out and regs, and the
-cells of the top level (`topo_glue`). Each run's figures are those of
-`make pnr-report RUN=name` on the build of `make pnr RUN=name`. Slacks are
-in ps.
+cells of the top level (`topo_glue`). The runs take the flow and SDC of
+zvj, and their figures are those of `make pnr-report RUN=name` on the
+build of `make pnr RUN=name`. Slacks are in ps. These runs were laid out
+on revision 000f203, whose RTL is that of release 1.0, and all pass with
+every net routed and no DRC violation:
+
+| run | cells | util | WC setup WNS | BC hold WNS | BC hold from inputs | BC hold to outputs | result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `topo_slice` | 7,777 | 49 % | +723.9 | +23.7 | +33.6 | +23.7 | pass |
+| `topo_rx` | 8,624 | 32 % | +785.6 | +22.2 | +30.2 | +22.2 | pass |
+| `topo_out` | 1,003 | 54 % | +1,218.1 | +25.5 | +37.2 | +25.5 | pass |
+| `topo_regs` | 21,113 | 52 % | +540.0 | +17.9 | +35.3 | +17.9 | pass |
+| `topo_glue` | 8,386 | 13 % | +1,160.9 | +19.8 | +43.6 | +19.8 | pass |
+
+`topo_qual` and `topo_sched` predate the minimum port delays of the SDC in
+use (Known issues). Their runs on the RTL of release 1.0:
 
 | run | cells | util | WC setup WNS | BC hold WNS | revision |
 | --- | --- | --- | --- | --- | --- |
-| `topo_slice` | 7,756 | 49 % | +721.2 | +23.5 | d824712 |
-| `topo_rx` | 7,009 | 29 % | +788.4 | +41.2 | d824712 |
 | `topo_qual` | 27,112 | 25 % | +840.3 | +38.7 | d824712 |
 | `topo_sched` | 19,958 | 12 % | +819.1 | +12.2 | d824712 |
-| `topo_out` | 902 | 51 % | +1,218.0 | +40.3 | d824712 |
-| `topo_regs` | 18,605 | 48 % | +531.3 | +41.0 | fb328f5 |
-| `topo_glue` | 7,310 | 12 % | +1,173.3 | +26.6 | d824712 |
 
-Every run routes every net with no DRC violation, on its first attempt.
-Between d824712 and the release only zvj_topo_regs changed, in its VERSION
-value, and `topo_regs` was laid out again on the release RTL. As for zvj,
-build folders are not part of the repository (implementation notes of
-zvj_topo, section "Layout").
+As for zvj, build folders are not part of the repository (implementation
+notes of zvj_topo, section "Layout").
 
 ## Known issues
 
-- `readout` misses hold at BC by 4.3 ps (TNS -5.1 ps) in its second
-  attempt, after 6.7 ps in its first, at the write-data pins of an object
-  ring macro. The clock pin of that macro sits 47 ps of wire past its last
-  buffer, against a library hold time of 50 ps, and the flow's hold repair
-  after global routing stopped at +3.8 ps there, short of its 25 ps margin.
-  Nothing repairs hold after detailed routing. So `make pnr-report` fails
-  on this run. The miss is in the layout run, not in the RTL, whose
-  readout tests and gate-level runs pass.
+- `eg_tau_iso`, `sort_jet`, `sort_clu`, `sort_clu_net`, `readout`,
+  `topo_qual` and `topo_sched` have not been laid out again since the
+  minimum port delays were corrected in 000f203. They are still to be made,
+  and the largest need 10 to 15 GB each, so they run one at a time on this
+  23 GB machine. Their figures come from an SDC that timed inputs as
+  changing 227.2 ps after the clock pin and checked outputs against a
+  minimum output delay of 0, so they say nothing about hold on a path that
+  starts or ends at a port. On `frame_tx`, laid out with that SDC, the
+  corrected delays gave a worst BC hold slack of -1.2 ps to its outputs
+  (`make pnr-retime`), where its own report had shown +31.7 ps.
+- A port's maximum delay is 20 % of the cycle on both sides of a cut, so
+  the sending run may take up to 80 % of the cycle before its output and
+  the receiving run up to 80 % after its input. A path across one cut is
+  therefore shown to meet setup only where the WC setup slacks of the two
+  runs add up to at least 1,323.2 ps (the cycle less twice the 20 % budget
+  and the 40 ps setup uncertainty), and a path across two cuts needs more.
+  Some pairs fall short, for example `sort_jet` (+648.1 ps) and
+  `sort_jet_rank` (+426.5 ps), so their paths through the cut rank
+  matrices are not shown to meet setup by the layout. The whole-chip
+  synthesis times these paths end to end, without wires.
+- `readout`, laid out with the earlier minimum delays, misses hold at BC by
+  4.3 ps (TNS -5.1 ps) in its second attempt, after 6.7 ps in its first, at
+  the write-data pins of an object ring macro. The clock pin of that macro
+  sits 47 ps of wire past its last buffer, against a library hold time of 50
+  ps, and the flow's hold repair after global routing stopped at +3.8 ps
+  there, short of its 25 ps margin. Nothing repairs hold after detailed
+  routing. So `make pnr-report` fails on this run. The miss is in the layout
+  run, not in the RTL, whose readout tests and gate-level runs pass.
 - The glue runs lay out the cells at the parent's own level but not its
   wiring between submodules and ports, and paths through a cut instance are
   timed only in pieces against the port budget, because the whole chip is
