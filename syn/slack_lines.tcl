@@ -9,18 +9,12 @@ proc zvj_port_hold {scene side ports} {
   if {![llength $ports]} {
     return none
   }
-  set worst ""
-  foreach path_end [find_timing_paths $side $ports -path_delay min \
-                      -scenes $scene -group_path_count 1 -sort_by_slack] {
-    set slack [$path_end slack]
-    if {$worst eq "" || $slack < $worst} {
-      set worst $slack
-    }
-  }
-  if {$worst eq ""} {
+  set path_ends [find_timing_paths $side $ports -path_delay min \
+                   -scenes $scene -group_path_count 1 -sort_by_slack]
+  if {![llength $path_ends]} {
     return none
   }
-  return [sta::format_time $worst 1]
+  return [sta::format_time [[lindex $path_ends 0] slack] 1]
 }
 
 proc zvj_slack_lines {corner} {
