@@ -34,6 +34,7 @@ Flow
      - times the final database of each run named by ``RUN`` against
        ``syn/zvj.sdc`` of the tree, without a new layout, and prints the
        slack lines of ``make pnr-report`` (``build/pnr/name/retime.txt``).
+       ``CORNERS=BC`` times the fast corner alone.
    * - ``make gatesim``
      - synthesizes zvj_top at 16 x 24 (``make gatesim-synth``) and runs the
        netlist in the harness (``make gatesim-compare``) and, from X, in
