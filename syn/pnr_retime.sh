@@ -20,7 +20,9 @@ for run in "$@"; do
   "${flow_make[@]}" RUN_SCRIPT="$repo/syn/retime.tcl" RUN_LOG_NAME_STEM=retime \
     run >"$build/retime.log" 2>&1
   grep -E "^(WC|BC) (setup|hold) " "$build/retime.log" | tee "$build/retime.txt"
-  lines=$(wc -l <"$build/retime.txt")
-  [ "$lines" -gt 0 ] && [ $((lines % 4)) = 0 ] || { echo "retime of $run: expected 4 slack lines a corner" >&2; exit 1; }
+  [ -s "$build/retime.txt" ] || { echo "retime of $run: no slack lines" >&2; exit 1; }
+  for corner in $(cut -d' ' -f1 "$build/retime.txt" | sort -u); do
+    [ "$(grep -c "^$corner " "$build/retime.txt")" = 4 ] || { echo "retime of $run: expected 4 slack lines at $corner" >&2; exit 1; }
+  done
   ! grep -q " none$" "$build/retime.txt" || { echo "retime of $run: a port side has no timed path" >&2; exit 1; }
 done
