@@ -87,9 +87,7 @@ RTL is that of 23fe515.
      - ``latency`` and ``latency_small`` (42 cycles for every event), sort
        testbench, ``make synth`` (zvj_sort at +1,325 ps in the whole chip),
        layouts ``sort_jet``, ``sort_jet_net``, ``sort_jet_rank``,
-       ``sort_clu_net`` and ``sort_clu``, all passing at WC and BC, the
-       first and the last two with the earlier minimum port delays (README,
-       "Known issues").
+       ``sort_clu_net`` and ``sort_clu``, all passing at WC and BC.
    * - The CORDIC latency appeared as 16 and as 18 cycles.
      - minor
      - At most 13 iterations and 16 cycles.

@@ -91,7 +91,7 @@ Units and cuts
 
 The whole chip is about 1.28 million cells at 64 x 72 and 549,000 at
 16 x 24. About 60,000 ASAP7 cells take 18 GB to route, so the chip is far
-past what routes on these 24 GB machines. We therefore lay it out unit by
+past what routes on these 23 GB machines. We therefore lay it out unit by
 unit at 16 x 24, and a unit past about 45,000 cells there is laid out by its
 submodules.
 
@@ -101,9 +101,8 @@ the design. The cut column removes named submodule instances from a run
 during synthesis (``syn/cut.tcl``) and makes their ports ports of the run,
 so that a parent with a large child can be laid out without it. A path
 through a cut instance is then timed in pieces against the port budget, not
-end to end. For hold both pieces check the same minimum delay at the cut
-where both runs were laid out with the SDC in use. For setup they do not
-add up to one cycle (README, "Known issues").
+end to end. For hold both pieces check the same minimum delay at the cut.
+For setup they do not add up to one cycle (README, "Known issues").
 
 The glue of a parent, the cells at its own level beside its submodules, is
 laid out by a run of the parent with every submodule cut. In zvj_jet and
@@ -145,7 +144,7 @@ them takes far more memory to route than these machines can spare (section
    * - zvj_eg_tau
      - 78,891
      - ``eg_tau_strip`` (17,300), ``eg_tau_window`` (38,171),
-       ``eg_tau_iso`` (17,159 without its tables), ``iso_table`` (18,261,
+       ``eg_tau_iso`` (17,223 without its tables), ``iso_table`` (18,261,
        serves both isolation tables), ``eg_tau_glue`` (516, column info and
        thresholds)
      - none (wiring only)
@@ -237,8 +236,8 @@ and in ``eg_tau_iso`` 64 that carry the entry index, write data and strobes
 of the table port to both tables. ``sort_jet`` now takes ``wiring``, and
 with 3,578 port bits 30 % utilisation, which fills its die edge about as
 much as 20 % did with the feedthroughs (at two tracks a pin on M4 and M5).
-``eg_tau_iso`` was laid out without ``wiring`` (section "Layout results"),
-and its line keeps the cut it was laid out with. The ``sort_clu`` network is fed by
+``eg_tau_iso`` keeps its cut without ``wiring``, which would remove only
+its 64 feedthrough buffers. The ``sort_clu`` network is fed by
 registers of the run and read by its registers and compare matrices, so
 ``wiring`` changes nothing there and the run stays as it was.
 
@@ -310,58 +309,42 @@ Layout results
 The runs below were laid out with ``make pnr`` on revision 000f203, whose
 RTL is that of release 1.0, and their figures are those of
 ``make pnr-report``. Slacks are in ps, and cells are standard cells after
-routing, fillers excluded. The last two slack columns are the worst BC hold
-slack of the paths that start at an input of the run and of those that end
-at an output.
+routing, fillers excluded. The last four slack columns are the worst hold
+slack at each corner of the paths that start at an input of the run and of
+those that end at an output.
 
 .. csv-table::
-   :header: run, cells, area um2, util, routed nets, DRC, WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, BC hold from inputs, BC hold to outputs, result
+   :header: run, cells, area um2, util, routed nets, DRC, WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, WC hold from inputs, WC hold to outputs, BC hold from inputs, BC hold to outputs, result
 
-   ``link_rx``, "21,603", "3,454", 52 %, "21,016 of 21,016", 0, +831.4 / 0, +25.3 / 0, "+1,361.2 / 0", +19.8 / 0, +30.2, +19.8, pass
-   ``calib``, "46,053", "5,846", 47 %, "44,864 of 44,864", 0, +640.6 / 0, +46.5 / 0, "+1,279.1 / 0", +20.5 / 0, +39.4, +20.5, pass
-   ``frame_tx``, "3,426", 372, 25 %, "4,127 of 4,127", 0, "+1,358.2 / 0", +56.1 / 0, "+1,585.0 / 0", +23.1 / 0, +46.6, +23.1, pass
-   ``jet_strip``, "20,333", "2,716", 52 %, "19,668 of 19,668", 0, "+1,035.4 / 0", +27.6 / 0, "+1,683.1 / 0", +18.4 / 0, +33.4, +18.4, pass
-   ``jet_window``, "51,819", "8,421", 50 %, "50,539 of 50,539", 0, +383.1 / 0, +24.7 / 0, "+1,082.3 / 0", +13.4 / 0, +30.6, +13.4, pass
-   ``jet_pileup``, "2,468", 314, 48 %, "2,251 of 2,251", 0, +761.9 / 0, +83.5 / 0, "+1,313.8 / 0", +21.8 / 0, +80.6, +21.8, pass
-   ``jet_cand``, "7,013", "1,162", 48 %, "7,090 of 7,090", 0, "+1,015.0 / 0", +22.4 / 0, "+1,425.7 / 0", +19.9 / 0, +29.6, +22.1, pass
-   ``jet_glue``, 767, 102, 25 %, 657 of 657, 0, "+1,435.0 / 0", +53.4 / 0, "+1,620.7 / 0", +24.1 / 0, +48.5, +24.1, pass
-   ``eg_tau_strip``, "25,163", "3,556", 55 %, "24,446 of 24,446", 0, "+1,237.0 / 0", +26.0 / 0, "+1,669.6 / 0", +19.5 / 0, +31.4, +21.0, pass
-   ``eg_tau_window``, "50,445", "8,738", 52 %, "49,653 of 49,653", 0, +560.4 / 0, +26.2 / 0, "+1,140.3 / 0", +14.9 / 0, +30.4, +14.9, pass
-   ``iso_table``, "19,069", "2,395", 47 %, "18,196 of 18,196", 0, +445.3 / 0, +97.1 / 0, "+1,132.8 / 0", +19.8 / 0, +70.2, +19.8, pass
-   ``eg_tau_glue``, 890, 120, 26 %, 806 of 806, 0, "+1,467.7 / 0", +53.9 / 0, "+1,630.6 / 0", +24.1 / 0, +48.7, +24.1, pass
-   ``sort_jet_net``, "13,077", "1,881", 49 %, "12,584 of 12,584", 0, +855.7 / 0, +28.2 / 0, "+1,338.8 / 0", +23.1 / 0, +33.5, +25.2, pass
-   ``sort_jet_rank``, "14,896", "1,634", 46 %, "14,951 of 14,951", 0, +426.5 / 0, +134.7 / 0, +905.8 / 0, +60.9 / 0, +60.9, +60.9, pass
-   ``sums_select``, "5,213", 616, 36 %, "5,288 of 5,288", 0, +845.8 / 0, +47.5 / 0, "+1,355.3 / 0", +20.1 / 0, +40.9, +20.1, pass
-   ``cordic``, "11,664", "1,584", 46 %, "11,019 of 11,019", 0, +761.2 / 0, +38.4 / 0, "+1,315.8 / 0", +25.0 / 0, +36.2, +26.4, pass
-   ``met_vector``, "20,549", "2,628", 46 %, "19,735 of 19,735", 0, +624.2 / 0, +55.7 / 0, "+1,207.8 / 0", +25.8 / 0, +48.5, +28.8, pass
-   ``mht_vector``, "27,944", "3,596", 46 %, "27,082 of 27,082", 0, +273.6 / 0, +49.0 / 0, "+1,017.3 / 0", +22.8 / 0, +42.1, +22.8, pass
-   ``sums_store``, "2,492", 339, 52 %, "2,335 of 2,335", 0, "+1,181.2 / 0", +83.4 / 0, "+1,497.2 / 0", +25.8 / 0, +60.5, +25.8, pass
-   ``sums_glue``, 677, 66, 22 %, 698 of 698, 0, +917.5 / 0, +61.0 / 0, "+1,141.5 / 0", +26.5 / 0, +27.8, +26.5, pass
-   ``regs``, "8,389", "1,166", 48 %, "8,028 of 8,028", 0, +678.8 / 0, +25.9 / 0, "+1,210.4 / 0", +24.2 / 0, +29.0, +24.2, pass
+   ``link_rx``, "21,603", "3,454", 52 %, "21,016 of 21,016", 0, +831.4 / 0, +25.3 / 0, "+1,361.2 / 0", +19.8 / 0, +25.3, +94.8, +30.2, +19.8, pass
+   ``calib``, "46,053", "5,846", 47 %, "44,864 of 44,864", 0, +640.6 / 0, +46.5 / 0, "+1,279.1 / 0", +20.5 / 0, +46.5, +94.7, +39.4, +20.5, pass
+   ``frame_tx``, "3,426", 372, 25 %, "4,127 of 4,127", 0, "+1,358.2 / 0", +56.1 / 0, "+1,585.0 / 0", +23.1 / 0, +56.1, +107.0, +46.6, +23.1, pass
+   ``jet_strip``, "20,333", "2,716", 52 %, "19,668 of 19,668", 0, "+1,035.4 / 0", +27.6 / 0, "+1,683.1 / 0", +18.4 / 0, +27.6, +97.2, +33.4, +18.4, pass
+   ``jet_window``, "51,819", "8,421", 50 %, "50,539 of 50,539", 0, +383.1 / 0, +24.7 / 0, "+1,082.3 / 0", +13.4 / 0, +24.7, +83.2, +30.6, +13.4, pass
+   ``jet_pileup``, "2,468", 314, 48 %, "2,251 of 2,251", 0, +761.9 / 0, +83.5 / 0, "+1,313.8 / 0", +21.8 / 0, +126.1, +113.3, +80.6, +21.8, pass
+   ``jet_cand``, "7,013", "1,162", 48 %, "7,090 of 7,090", 0, "+1,015.0 / 0", +22.4 / 0, "+1,425.7 / 0", +19.9 / 0, +22.4, +100.5, +29.6, +22.1, pass
+   ``jet_glue``, 767, 102, 25 %, 657 of 657, 0, "+1,435.0 / 0", +53.4 / 0, "+1,620.7 / 0", +24.1 / 0, +53.4, +113.8, +48.5, +24.1, pass
+   ``eg_tau_strip``, "25,163", "3,556", 55 %, "24,446 of 24,446", 0, "+1,237.0 / 0", +26.0 / 0, "+1,669.6 / 0", +19.5 / 0, +26.0, +108.6, +31.4, +21.0, pass
+   ``eg_tau_window``, "50,445", "8,738", 52 %, "49,653 of 49,653", 0, +560.4 / 0, +26.2 / 0, "+1,140.3 / 0", +14.9 / 0, +26.2, +87.3, +30.4, +14.9, pass
+   ``eg_tau_iso``, "21,294", "2,787", 34 %, "22,535 of 22,535", 0, "+1,165.7 / 0", +32.4 / 0, "+1,245.9 / 0", +17.6 / 0, +32.4, +60.3, +27.7, +17.6, pass
+   ``iso_table``, "19,069", "2,395", 47 %, "18,196 of 18,196", 0, +445.3 / 0, +97.1 / 0, "+1,132.8 / 0", +19.8 / 0, +103.1, +107.6, +70.2, +19.8, pass
+   ``eg_tau_glue``, 890, 120, 26 %, 806 of 806, 0, "+1,467.7 / 0", +53.9 / 0, "+1,630.6 / 0", +24.1 / 0, +53.9, +116.0, +48.7, +24.1, pass
+   ``sort_jet``, "38,065", "4,903", 32 %, "37,263 of 37,263", 0, +640.5 / 0, +22.5 / 0, "+1,000.4 / 0", +20.3 / 0, +22.5, +101.0, +29.6, +20.3, pass
+   ``sort_jet_net``, "13,077", "1,881", 49 %, "12,584 of 12,584", 0, +855.7 / 0, +28.2 / 0, "+1,338.8 / 0", +23.1 / 0, +28.2, +115.6, +33.5, +25.2, pass
+   ``sort_jet_rank``, "14,896", "1,634", 46 %, "14,951 of 14,951", 0, +426.5 / 0, +134.7 / 0, +905.8 / 0, +60.9 / 0, +134.7, +134.7, +60.9, +60.9, pass
+   ``sort_clu``, "27,278", "3,509", 47 %, "27,014 of 27,014", 0, +684.5 / 0, +30.1 / 0, "+1,261.2 / 0", +20.2 / 0, +30.1, +100.4, +30.8, +20.2, pass
+   ``sort_clu_net``, "24,922", "3,686", 48 %, "24,168 of 24,168", 0, "+1,006.0 / 0", +52.1 / 0, "+1,424.6 / 0", +21.2 / 0, +52.1, +107.3, +41.8, +22.0, pass
+   ``sums_select``, "5,213", 616, 36 %, "5,288 of 5,288", 0, +845.8 / 0, +47.5 / 0, "+1,355.3 / 0", +20.1 / 0, +47.5, +102.9, +40.9, +20.1, pass
+   ``cordic``, "11,664", "1,584", 46 %, "11,019 of 11,019", 0, +761.2 / 0, +38.4 / 0, "+1,315.8 / 0", +25.0 / 0, +38.4, +117.6, +36.2, +26.4, pass
+   ``met_vector``, "20,549", "2,628", 46 %, "19,735 of 19,735", 0, +624.2 / 0, +55.7 / 0, "+1,207.8 / 0", +25.8 / 0, +55.7, +123.1, +48.5, +28.8, pass
+   ``mht_vector``, "27,944", "3,596", 46 %, "27,082 of 27,082", 0, +273.6 / 0, +49.0 / 0, "+1,017.3 / 0", +22.8 / 0, +49.0, +114.9, +42.1, +22.8, pass
+   ``sums_store``, "2,492", 339, 52 %, "2,335 of 2,335", 0, "+1,181.2 / 0", +83.4 / 0, "+1,497.2 / 0", +25.8 / 0, +84.4, +117.7, +60.5, +25.8, pass
+   ``sums_glue``, 677, 66, 22 %, 698 of 698, 0, +917.5 / 0, +61.0 / 0, "+1,141.5 / 0", +26.5 / 0, +61.0, +61.0, +27.8, +26.5, pass
+   ``readout``, "37,744 and 4 macros", "15,293", 31 %, "34,658 of 34,658", 0, +913.4 / 0, +33.5 / 0, "+1,300.9 / 0", +9.5 / 0, +33.5, +95.5, +34.5, +19.8, pass
+   ``regs``, "8,389", "1,166", 48 %, "8,028 of 8,028", 0, +678.8 / 0, +25.9 / 0, "+1,210.4 / 0", +24.2 / 0, +25.9, +79.8, +29.0, +24.2, pass
 
-The runs below have not been laid out since the minimum port delays were
-corrected. They were timed with inputs changing 227.2 ps after the clock pin
-and outputs checked against a minimum output delay of 0, so their hold
-figures do not cover a path that starts or ends at a port.
-
-.. csv-table::
-   :header: run, cells, area um2, util, routed nets, DRC, WC setup WNS / TNS, WC hold WNS / TNS, BC setup WNS / TNS, BC hold WNS / TNS, result, revision
-
-   ``eg_tau_iso``, "20,113", "2,702", 33 %, "21,351 of 21,351", 0, "+1,154.5 / 0", +38.7 / 0, "+1,240.7 / 0", +12.0 / 0, pass, 5c236cc
-   ``sort_jet``, "36,580", "4,794", 31 %, "35,778 of 35,778", 0, +648.1 / 0, +79.8 / 0, "+1,011.3 / 0", +31.6 / 0, pass, 48d8353
-   ``sort_clu``, "25,618", "3,388", 46 %, "25,354 of 25,354", 0, +683.6 / 0, +74.9 / 0, "+1,264.6 / 0", +29.9 / 0, pass, d3b7052
-   ``sort_clu_net``, "23,859", "3,608", 47 %, "23,105 of 23,105", 0, "+1,003.5 / 0", +43.0 / 0, "+1,428.0 / 0", +16.0 / 0, pass, 69048af
-   ``readout``, "37,445 and 4 macros", "15,274", 31 %, "34,359 of 34,359", 0, +907.6 / 0, +62.7 / 0, "+1,283.6 / 0", -4.3 / -5.1, FAIL, 48d8353
-
-For every run of this table, ``git diff`` from its revision to release 1.0
-shows no change in the files of its module hierarchy but, for the runs older
-than 3e820fb, the table port type and its two constants that zvj_pkg gained,
-which those units do not use. ``sort_jet``, ``sort_clu`` and ``readout``
-were made with the hold margin of 25 ps, and the others with 10 ps.
-``readout`` misses hold at BC by 4.3 ps in its second attempt (section "Run
-log"), so ``make pnr-report`` fails on it. The build folders are not kept in
-the repository, so on a fresh clone the report fails for every run until it
-is made again.
+The build folders are not kept in the repository, so on a fresh clone the
+report fails for every run until it is made again.
 
 Run log
 -------
@@ -396,11 +379,15 @@ Laid out on 000f203, ``frame_tx`` has 538 more cells than on 594c39c, 224
 of them hold buffers where the earlier run inserted none, and ends at
 +23.1 ps to its outputs at BC.
 
-The runs of 000f203 were made with ``syn/pnr.sh``, on two cores each but
-``calib``, ``jet_window`` and ``eg_tau_window`` on four, three or four runs
-side by side on eight cores with a 16 GB swap file. Every one routed every
-net with no DRC violation and passed on its first attempt. Run times and
-peak memory, from ``make pnr-report``:
+The runs of 000f203 were made with ``syn/pnr.sh``, three or four side by
+side on eight cores. Each had two cores, but ``calib``, ``jet_window``,
+``eg_tau_window``, ``readout`` and ``sort_jet`` had four. The machine had a
+16 GB swap file. A second swap file was added for the last seven runs
+(``eg_tau_iso``, ``sort_jet``, ``sort_clu``, ``sort_clu_net``, ``readout``,
+``topo_qual`` and ``topo_sched``), and up to 18 GB of swap was in use while
+three of them routed.
+Every zvj run routed every net with no DRC violation and passed on
+its first attempt on 000f203. Run times and peak memory, from ``make pnr-report``:
 
 .. csv-table::
    :header: run, run time, peak memory
@@ -415,16 +402,21 @@ peak memory, from ``make pnr-report``:
    ``jet_glue``, 2 min, 1.2 GB
    ``eg_tau_strip``, 38 min, 6.3 GB
    ``eg_tau_window``, 55 min, 14.3 GB
+   ``eg_tau_iso``, 48 min, 7.2 GB
    ``iso_table``, 41 min, 5.8 GB
    ``eg_tau_glue``, 3 min, 1.2 GB
+   ``sort_jet``, 110 min, 14.1 GB
    ``sort_jet_net``, 26 min, 4.2 GB
    ``sort_jet_rank``, 24 min, 2.6 GB
+   ``sort_clu``, 94 min, 7.6 GB
+   ``sort_clu_net``, 58 min, 6.8 GB
    ``sums_select``, 8 min, 2.0 GB
    ``cordic``, 16 min, 3.6 GB
    ``met_vector``, 30 min, 5.2 GB
    ``mht_vector``, 37 min, 7.5 GB
    ``sums_store``, 5 min, 1.6 GB
    ``sums_glue``, 2 min, 1.2 GB
+   ``readout``, 55 min, 12.4 GB
    ``regs``, 17 min, 3.1 GB
 
 Run times and peak memory of the earlier runs, with the earlier SDC:
@@ -490,8 +482,7 @@ tile 2 from ``beat_data_r[228]``, whose path is one flop with 16 ps of wire,
 against a macro clock pin 47 ps of wire past its last buffer and the macro's
 hold time of 50 ps. The repair after global routing stopped at +3.8 ps on
 the same pins with "unable to repair all hold checks within margin", after
-25 hold buffers, so a larger margin alone does not reach them. Two attempts
-have been made, and the miss is listed in the README's known issues.
+25 hold buffers, so a larger margin alone does not reach them.
 
 We read how this version of the OpenROAD flow scripts repairs hold
 (``cts.tcl``, ``global_route.tcl``, ``detail_route.tcl``,
@@ -553,9 +544,13 @@ global routing with a worst hold slack of +25.0 ps, which ended at +21.0 ps
 at BC on the extracted routes. It took 39 minutes and 2.6 GB beside two
 layouts. Its figures are those of ``make pnr-report RUN=jet_cand``.
 
-With the new margin ``readout`` still misses hold at BC, by 4.3 ps, because
+With the new margin ``readout`` still missed hold at BC, by 4.3 ps, because
 the repair after global routing could not reach the margin at its ring
-macro pins (see the second attempt above).
+macro pins (see the second attempt above). Its third attempt, on 000f203
+with the corrected port delays, passes. The repair after global routing
+inserted 1,543 hold buffers and left a worst hold slack of +25.0 ps, and on
+the extracted routes the worst BC hold slack, +9.5 ps, is again at
+the write data of ring tile 2.
 
 The earlier ``link_rx`` attempts missed hold at BC or stopped at the flow's
 limit of hold buffers, because inputs were timed against the ideal clock

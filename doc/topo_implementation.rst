@@ -92,7 +92,7 @@ configuration and SDC of zvj. The runs are the lines ``topo_`` of
   port, so the compare copy of the windows leaves the run on one bus for
   all 35 slices.
 
-The units with many ports for their cells take a lower utilization, so
+The units with many ports for their cells take a lower utilisation, so
 that the die edge holds every pin (``topo_sched`` 10 %, ``topo_glue``
 10 %, ``topo_rx`` and ``topo_qual`` 25 %). Paths through a cut unit are
 timed in pieces against the port budget of the SDC, as for zvj.
@@ -100,12 +100,15 @@ timed in pieces against the port budget of the SDC, as for zvj.
 The runs below were laid out on revision 000f203, whose RTL is that of
 release 1.0, with the minimum port delays of the SDC in use (implementation
 notes of zvj, section "Constraints"). Every one routed every net with no
-DRC violation and met setup and hold at WC and BC on its first attempt.
-Slacks are in ps, cells are standard cells after routing, and each row is
-``make pnr-report RUN=name`` on the build of ``make pnr RUN=name``, made
-with two cores each, three or four runs side by side on eight
-cores with a 16 GB swap file. The last two slack columns are the worst BC
-hold slack of the paths from the run's inputs and to its outputs.
+DRC violation and met setup and hold at WC and BC. Slacks are in ps, and
+cells are standard cells after routing, fillers excluded. Each row is
+``make pnr-report RUN=name`` on the build of ``make pnr RUN=name``. Each
+was made on two cores, three or four runs side by side on eight cores
+(implementation notes of zvj, section "Run log"). ``topo_qual`` and
+``topo_sched`` had each been started once before on 000f203 and stopped
+during detailed routing to free memory. The last four slack
+columns are the worst hold slack at each corner of the paths from the run's
+inputs and to its outputs.
 
 .. list-table::
    :header-rows: 1
@@ -117,6 +120,8 @@ hold slack of the paths from the run's inputs and to its outputs.
      - WC hold
      - BC setup
      - BC hold
+     - WC hold from inputs
+     - WC hold to outputs
      - BC hold from inputs
      - BC hold to outputs
      - time
@@ -128,6 +133,8 @@ hold slack of the paths from the run's inputs and to its outputs.
      - +29.1
      - +1,289.2
      - +23.7
+     - +29.1
+     - +117.3
      - +33.6
      - +23.7
      - 11 min
@@ -139,10 +146,38 @@ hold slack of the paths from the run's inputs and to its outputs.
      - +25.7
      - +1,050.6
      - +22.2
+     - +25.7
+     - +100.8
      - +30.2
      - +22.2
      - 14 min
      - 3.4 GB
+   * - ``topo_qual``
+     - 27,682
+     - 25 %
+     - +839.9
+     - +77.2
+     - +1,350.3
+     - +16.8
+     - +77.2
+     - +91.7
+     - +57.2
+     - +16.8
+     - 83 min
+     - 9.0 GB
+   * - ``topo_sched``
+     - 23,628
+     - 13 %
+     - +820.7
+     - +55.0
+     - +1,244.2
+     - +13.3
+     - +60.5
+     - +85.4
+     - +34.5
+     - +13.3
+     - 63 min
+     - 11.4 GB
    * - ``topo_out``
      - 1,003
      - 54 %
@@ -150,6 +185,8 @@ hold slack of the paths from the run's inputs and to its outputs.
      - +55.2
      - +1,271.4
      - +25.5
+     - +55.2
+     - +83.5
      - +37.2
      - +25.5
      - 3 min
@@ -161,6 +198,8 @@ hold slack of the paths from the run's inputs and to its outputs.
      - +31.1
      - +1,151.4
      - +17.9
+     - +31.1
+     - +91.9
      - +35.3
      - +17.9
      - 49 min
@@ -172,57 +211,18 @@ hold slack of the paths from the run's inputs and to its outputs.
      - +55.4
      - +1,463.0
      - +19.8
+     - +55.4
+     - +94.9
      - +43.6
      - +19.8
      - 14 min
      - 4.5 GB
 
-``topo_qual`` and ``topo_sched`` have not been laid out since the minimum
-port delays were corrected. Their run on d824712, with inputs timed as
-changing 227.2 ps after the clock pin and outputs checked against a minimum
-output delay of 0, routed every net with no DRC violation and met setup and
-hold at both corners, two cores each, three to six runs side by side:
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - cells
-     - util
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - time
-     - memory
-     - revision
-   * - ``topo_qual``
-     - 27,112
-     - 25 %
-     - +840.3
-     - +88.4
-     - +1,347.5
-     - +38.7
-     - 97 min
-     - 9.3 GB
-     - d824712
-   * - ``topo_sched``
-     - 19,958
-     - 12 %
-     - +819.1
-     - +53.4
-     - +1,241.6
-     - +12.2
-     - 60 min
-     - 12.8 GB
-     - d824712
-
 The wiring that spreads the compare copy to the 35 slices and the operand
 buses from zvj_topo_sched to them is laid out by no run. It is timed only
 in pieces against the port budget of the SDC. For hold both sides of a
-cut check the same minimum delay where both runs were laid out with the
-SDC in use. For setup they do not add up to one cycle (README, "Known
-issues").
+cut check the same minimum delay. For setup they do not add up to one cycle
+(README, "Known issues").
 
 Gate-level runs
 ---------------

@@ -31,10 +31,9 @@ ASAP7 reference flow) and one synchronous active-low reset.
 
 Release 1.0 reads 0x00000100 in the VERSION register (0x03C). It contains
 every unit of the diagram above at both grids, the register header, the
-documents below and the tests of `make ci`. Every unit is laid out at 16 x
-24. The runs laid out with the minimum port delays of the SDC in use meet
-timing at both corners, and the others, `readout` among them, are still to
-be laid out with them (Known issues). The whole chip is synthesized and
+documents below and the tests of `make ci`. Every layout run of the units
+at 16 x 24 meets timing at both corners, and paths across cuts are timed
+only in pieces (Known issues). The whole chip is synthesized and
 timed at 64 x 72 (section "Layout" and the measured results). It leaves out
 a layout of the whole chip, gate-level runs of the register races, resets in
 flight and table writes under traffic, and the companion blocks. The first
@@ -146,7 +145,8 @@ The units are laid out at 16 x 24, by submodule where a unit is large
 (implementation notes, sections "Units and cuts" and "Layout results"). A
 run passes when it routes every net with no DRC violation and has no
 negative slack at the WC or BC corner. Every port of a run changes no
-earlier than 45.4 ps after a clock pin of the run. Inputs are timed with
+earlier than 45.4 ps after a clock pin of the run, or after the ideal edge
+in a run without flops (`sort_jet_rank`). Inputs are timed with
 that minimum delay and outputs are checked against it, so the runs on the
 two sides of a cut check hold against one number (implementation notes,
 section "Constraints"). Slacks are in ps, and cells are standard cells
@@ -156,8 +156,8 @@ with the worst hold slack at BC of the paths from the run's inputs and to
 its outputs. Build folders are not part of the repository, so on a fresh
 clone `make pnr-report` fails until the runs are made again.
 
-These 21 of the 26 zvj runs of `syn/pnr_runs.txt` were laid out on
-revision 000f203, whose RTL is that of release 1.0, and all pass:
+The 26 zvj runs of `syn/pnr_runs.txt` were laid out on revision 000f203,
+whose RTL is that of release 1.0, and all pass:
 
 | run | cells | util | WC setup WNS | BC hold WNS | BC hold from inputs | BC hold to outputs | result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -171,34 +171,22 @@ revision 000f203, whose RTL is that of release 1.0, and all pass:
 | `jet_glue` | 767 | 25 % | +1,435.0 | +24.1 | +48.5 | +24.1 | pass |
 | `eg_tau_strip` | 25,163 | 55 % | +1,237.0 | +19.5 | +31.4 | +21.0 | pass |
 | `eg_tau_window` | 50,445 | 52 % | +560.4 | +14.9 | +30.4 | +14.9 | pass |
+| `eg_tau_iso` | 21,294 | 34 % | +1,165.7 | +17.6 | +27.7 | +17.6 | pass |
 | `iso_table` | 19,069 | 47 % | +445.3 | +19.8 | +70.2 | +19.8 | pass |
 | `eg_tau_glue` | 890 | 26 % | +1,467.7 | +24.1 | +48.7 | +24.1 | pass |
+| `sort_jet` | 38,065 | 32 % | +640.5 | +20.3 | +29.6 | +20.3 | pass |
 | `sort_jet_net` | 13,077 | 49 % | +855.7 | +23.1 | +33.5 | +25.2 | pass |
 | `sort_jet_rank` | 14,896 | 46 % | +426.5 | +60.9 | +60.9 | +60.9 | pass |
+| `sort_clu` | 27,278 | 47 % | +684.5 | +20.2 | +30.8 | +20.2 | pass |
+| `sort_clu_net` | 24,922 | 48 % | +1,006.0 | +21.2 | +41.8 | +22.0 | pass |
 | `sums_select` | 5,213 | 36 % | +845.8 | +20.1 | +40.9 | +20.1 | pass |
 | `cordic` | 11,664 | 46 % | +761.2 | +25.0 | +36.2 | +26.4 | pass |
 | `met_vector` | 20,549 | 46 % | +624.2 | +25.8 | +48.5 | +28.8 | pass |
 | `mht_vector` | 27,944 | 46 % | +273.6 | +22.8 | +42.1 | +22.8 | pass |
 | `sums_store` | 2,492 | 52 % | +1,181.2 | +25.8 | +60.5 | +25.8 | pass |
 | `sums_glue` | 677 | 22 % | +917.5 | +26.5 | +27.8 | +26.5 | pass |
+| `readout` | 37,744 and 4 macros | 31 % | +913.4 | +9.5 | +34.5 | +19.8 | pass |
 | `regs` | 8,389 | 48 % | +678.8 | +24.2 | +29.0 | +24.2 | pass |
-
-The other 5 were laid out before the minimum port delays were corrected,
-with inputs timed as changing 227.2 ps after the clock pin and outputs
-checked against a minimum output delay of 0. Their hold figures say nothing
-about a path that starts or ends at a port, and they are still to be laid
-out with the SDC in use (Known issues). For every row, `git diff` from its
-revision to the release shows no change in the files of the run's module
-hierarchy but, for the runs older than 3e820fb, the table port type that
-zvj_pkg gained, which those units do not use.
-
-| run | cells | util | WC setup WNS | BC hold WNS | revision |
-| --- | --- | --- | --- | --- | --- |
-| `eg_tau_iso` | 20,113 | 33 % | +1,154.5 | +12.0 | 5c236cc |
-| `sort_jet` | 36,580 | 31 % | +648.1 | +31.6 | 48d8353 |
-| `sort_clu` | 25,618 | 46 % | +683.6 | +29.9 | d3b7052 |
-| `sort_clu_net` | 23,859 | 47 % | +1,003.5 | +16.0 | 69048af |
-| `readout` (fails) | 37,445 and 4 macros | 31 % | +907.6 | -4.3 | 48d8353 |
 
 ## Topological correlator zvj_topo
 
@@ -293,55 +281,53 @@ every net routed and no DRC violation:
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `topo_slice` | 7,777 | 49 % | +723.9 | +23.7 | +33.6 | +23.7 | pass |
 | `topo_rx` | 8,624 | 32 % | +785.6 | +22.2 | +30.2 | +22.2 | pass |
+| `topo_qual` | 27,682 | 25 % | +839.9 | +16.8 | +57.2 | +16.8 | pass |
+| `topo_sched` | 23,628 | 13 % | +820.7 | +13.3 | +34.5 | +13.3 | pass |
 | `topo_out` | 1,003 | 54 % | +1,218.1 | +25.5 | +37.2 | +25.5 | pass |
 | `topo_regs` | 21,113 | 52 % | +540.0 | +17.9 | +35.3 | +17.9 | pass |
 | `topo_glue` | 8,386 | 13 % | +1,160.9 | +19.8 | +43.6 | +19.8 | pass |
 
-`topo_qual` and `topo_sched` predate the minimum port delays of the SDC in
-use (Known issues). Their runs on the RTL of release 1.0:
-
-| run | cells | util | WC setup WNS | BC hold WNS | revision |
-| --- | --- | --- | --- | --- | --- |
-| `topo_qual` | 27,112 | 25 % | +840.3 | +38.7 | d824712 |
-| `topo_sched` | 19,958 | 12 % | +819.1 | +12.2 | d824712 |
-
-As for zvj, build folders are not part of the repository (implementation
-notes of zvj_topo, section "Layout").
+As for zvj, build folders are not part of the repository.
 
 ## Known issues
 
-- `eg_tau_iso`, `sort_jet`, `sort_clu`, `sort_clu_net`, `readout`,
-  `topo_qual` and `topo_sched` have not been laid out again since the
-  minimum port delays were corrected in 000f203. They are still to be made,
-  and the largest need 10 to 15 GB each, so they run one at a time on this
-  23 GB machine. Their figures come from an SDC that timed inputs as
-  changing 227.2 ps after the clock pin and checked outputs against a
-  minimum output delay of 0, so they say nothing about hold on a path that
-  starts or ends at a port. On `frame_tx`, laid out with that SDC, the
-  corrected delays gave a worst BC hold slack of -1.2 ps to its outputs
-  (`make pnr-retime`), where its own report had shown +31.7 ps.
 - A port's maximum delay is 20 % of the cycle on both sides of a cut, so
   the sending run may take up to 80 % of the cycle before its output and
-  the receiving run up to 80 % after its input. A path across one cut is
-  therefore shown to meet setup only where the WC setup slacks of the two
-  runs add up to at least 1,323.2 ps (the cycle less twice the 20 % budget
-  and the 40 ps setup uncertainty), and a path across two cuts needs more.
-  Some pairs fall short, for example `sort_jet` (+648.1 ps) and
-  `sort_jet_rank` (+426.5 ps), so their paths through the cut rank
-  matrices are not shown to meet setup by the layout. The whole-chip
-  synthesis times these paths end to end, without wires.
-- `readout`, laid out with the earlier minimum delays, misses hold at BC by
-  4.3 ps (TNS -5.1 ps) in its second attempt, after 6.7 ps in its first, at
-  the write-data pins of an object ring macro. The clock pin of that macro
-  sits 47 ps of wire past its last buffer, against a library hold time of 50
-  ps, and the flow's hold repair after global routing stopped at +3.8 ps
-  there, short of its 25 ps margin. Nothing repairs hold after detailed
-  routing. So `make pnr-report` fails on this run. The miss is in the layout
-  run, not in the RTL, whose readout tests and gate-level runs pass.
+  the receiving run up to 80 % after its input. A path through n runs is
+  therefore shown to meet setup only where their WC setup slacks add up to
+  at least n - 1 times 1,323.2 ps (the cycle less twice the 20 % budget
+  and the 40 ps setup uncertainty). Each run's slack is that of its worst
+  path, which need not cross the cut. Within the units, with the runs
+  that meet at a cut read from the instances of the RTL, the following
+  chains fall short, so the layout does not show that their paths across
+  those cuts meet setup:
+
+  | runs | WC setup slacks added (ps) | needed (ps) |
+  | --- | --- | --- |
+  | `sort_jet`, `sort_jet_rank`, `sort_jet` | 1,707.5 | 2,646.4 |
+  | `sort_jet_net`, `sort_jet_rank`, `sort_jet` | 1,922.7 | 2,646.4 |
+  | `sort_jet_net`, `sort_jet`, `sort_jet_rank`, `sort_jet` | 2,563.2 | 3,969.6 |
+  | `sums_select`, `mht_vector` | 1,119.4 | 1,323.2 |
+  | `mht_vector`, `sums_glue` | 1,191.1 | 1,323.2 |
+  | `met_vector`, `sums_glue`, `cordic` | 2,302.9 | 2,646.4 |
+  | `mht_vector`, `sums_glue`, `cordic` | 1,952.3 | 2,646.4 |
+  | `regs`, `eg_tau_iso`, `iso_table` | 2,289.8 | 2,646.4 |
+
+  The boundaries between units, where zvj_top joins runs of different
+  units, follow the same rule and have not been listed in full. One of
+  them falls short: `regs` to `calib` (1,319.4 of 1,323.2 ps). The
+  whole-chip synthesis times these paths end to end, without wires.
+- The flow times WC and BC in one OpenSTA session with the WC libraries
+  read first, and its BC figures depend on that order. Timed with the FF
+  libraries alone (`make pnr-retime RUN=name CORNERS=BC`), the worst BC
+  hold slack of the 33 runs moves by -1.9 to +4.9 ps, the hold slack from
+  their inputs and to their outputs by -2.3 to +3.3 ps and the BC setup
+  WNS by -57.7 to -0.7 ps. Every slack stays positive, the lowest hold
+  slack being +12.1 ps (`topo_sched`). The tables give the flow's figures.
 - The glue runs lay out the cells at the parent's own level but not its
   wiring between submodules and ports, and paths through a cut instance are
   timed only in pieces against the port budget, because the whole chip is
-  too large to route on these 24 GB machines and its parents are laid out
+  too large to route on these 23 GB machines and its parents are laid out
   without their cut children.
 - Resets in flight, table writes under traffic, counter saturation and the
   register races have run only on the RTL, not on the gate-level netlist,
