@@ -302,7 +302,7 @@ As for zvj, build folders are not part of the repository.
   chains fall short, so the layout does not show that their paths across
   those cuts meet setup:
 
-  | runs | WC setup slacks added (ps) | needed (ps) |
+  | runs | WC setup WNS added, `make pnr-report` (ps) | needed (ps) |
   | --- | --- | --- |
   | `sort_jet`, `sort_jet_rank`, `sort_jet` | 1,707.5 | 2,646.4 |
   | `sort_jet_net`, `sort_jet_rank`, `sort_jet` | 1,922.7 | 2,646.4 |
