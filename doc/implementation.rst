@@ -385,9 +385,9 @@ side on eight cores. Each had two cores, but ``calib``, ``jet_window``,
 16 GB swap file. A second swap file was added for the last seven runs
 (``eg_tau_iso``, ``sort_jet``, ``sort_clu``, ``sort_clu_net``, ``readout``,
 ``topo_qual`` and ``topo_sched``), and up to 18 GB of swap was in use while
-three of them routed.
-Every zvj run routed every net with no DRC violation and passed on
-its first attempt on 000f203. Run times and peak memory, from ``make pnr-report``:
+three of them routed. Every zvj run routed every net with no DRC violation
+and passed on its first attempt on 000f203. Run times and peak memory, from
+``make pnr-report``:
 
 .. csv-table::
    :header: run, run time, peak memory
